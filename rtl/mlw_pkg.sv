@@ -59,10 +59,10 @@ package mlw_pkg;
     frame_cells_t cells;
   } chain_t;
 
-  // Reserve charge of a frame, held from its first write until its cells are free
+  // Cells of a frame charged to one queue's reserve, held until the cells are free
   typedef struct packed {
-    logic charged;
     queue_id_t target;
+    frame_cells_t cells;  // 0: nothing charged
   } charge_t;
 
   // Frame record, indexed by frame id (the id of the frame's first cell)

@@ -1,0 +1,336 @@
+Mallow-TM interface specification
+=================================
+
+Mallow-TM is a shared-buffer traffic manager for 1 Gb/s Ethernet. Frames arrive on NUM_PORTS
+AXI4-Stream slave ports, wait as 64-byte cells in one buffer of NUM_CELLS cells, sit as frame copies
+in one of NUM_PORTS x NUM_CLASSES queues, and leave on NUM_PORTS AXI4-Stream master ports. APB
+configures the block and reads its status and statistics. Everything runs on one clock, ``clk``,
+of 64 MHz.
+
+This document says what is seen at the ports and registers. It is written so that a reference
+model and tests can be built from it alone.
+
+Builds
+------
+
+============ ========= =========== =========== =========================================
+build        NUM_PORTS NUM_CLASSES NUM_CELLS   victim selection
+============ ========= =========== =========== =========================================
+V16          16        8           4,096       quasi-longest queue (Max and scan)
+V8           8         8           4,096       exact, pipelined maximum tree
+small        4         2           32          quasi-longest queue, for proofs and quick tests
+============ ========= =========== =========== =========================================
+
+``mlw_tm_v16`` and ``mlw_tm_v8`` are the shipped tops. The small build is ``mlw_tm`` with its
+parameters set. NUM_QUEUES is NUM_PORTS x NUM_CLASSES. Queue ``q`` belongs to egress port
+``q / NUM_CLASSES`` and class ``q % NUM_CLASSES``. Class NUM_CLASSES-1 (class 7 at full size) is the
+protected class. NUM_ENTRIES, the number of frame copies that can be queued at once, equals
+NUM_CELLS.
+
+Ports
+-----
+
+CB is ``$clog2(NUM_CLASSES)``, and one bit where NUM_CLASSES is 2. Arrays are packed with port 0 in
+the low bits.
+
+====================== ====== ============================= ==========================================
+port                   dir    width                         meaning
+====================== ====== ============================= ==========================================
+clk                    in     1                             core clock, 64 MHz
+rst_n                  in     1                             asynchronous reset, active low
+s_axis_tvalid          in     NUM_PORTS                     ingress beat valid
+s_axis_tready          out    NUM_PORTS                     ingress beat accepted
+s_axis_tdata           in     NUM_PORTS x 64                ingress data, byte 0 in bits 7:0
+s_axis_tkeep           in     NUM_PORTS x 8                 ingress byte enables
+s_axis_tlast           in     NUM_PORTS                     last beat of a frame
+s_axis_tuser           in     NUM_PORTS x (CB + NUM_PORTS)  ``{class, destination bitmap}``
+m_axis_tvalid          out    NUM_PORTS                     egress beat valid
+m_axis_tready          in     NUM_PORTS                     egress beat accepted
+m_axis_tdata           out    NUM_PORTS x 64                egress data, byte 0 in bits 7:0
+m_axis_tkeep           out    NUM_PORTS x 8                 egress byte enables
+m_axis_tlast           out    NUM_PORTS                     last beat of a frame
+egress_pause           in     NUM_PORTS                     stop starting new frames on the port
+psel                   in     1                             APB select
+penable                in     1                             APB enable
+pwrite                 in     1                             APB write
+paddr                  in     16                            APB byte address
+pwdata                 in     32                            APB write data
+prdata                 out    32                            APB read data
+pready                 out    1                             APB ready
+pslverr                out    1                             APB error
+====================== ====== ============================= ==========================================
+
+Ingress streams
+---------------
+
+A beat moves when tvalid and tready are both high at a rising edge of ``clk``. A frame is the beats
+from the first beat after reset or after a tlast beat, up to and including the next tlast beat.
+Bytes are packed from byte 0 (bits 7:0) upward. Every beat of a frame except the last must have
+tkeep all ones. The last beat has tkeep of the form ``2^n - 1`` with n from 1 to 8.
+
+tuser is sampled on the first beat of a frame only. Its low NUM_PORTS bits are the destination
+bitmap (bit p sends a copy to egress port p) and the CB bits above are the traffic class. Bits of
+the bitmap at or above NUM_PORTS do not exist. The source may change tuser freely on later beats.
+
+tready is low while the block is in reset. Otherwise it is low only while both of the port's staging
+cells are full, and a source that keeps tvalid high sees tready rise again within a bounded time.
+The source is expected to be a MAC paced at 1 Gb/s, which presents on average one beat every 4.1
+cycles. The block accepts one beat per cycle per port for bursts.
+
+A frame is accepted or discarded as a whole. Nothing of a discarded frame reaches any egress port.
+
+Ingress errors
+~~~~~~~~~~~~~~
+
+Each of these drops the whole frame, is counted once in the port's error counter of that kind, and
+makes the port discard beats up to and including tlast. A frame with several faults is counted under
+the first found, in the order of this table on the beat where it shows.
+
+=================== ===========================================================================
+kind                condition
+=================== ===========================================================================
+destination         the destination bitmap of the first beat is zero
+length              the frame has more than 2,048 bytes
+keep                a tkeep of zero, a tkeep not of the form ``2^n - 1``, or a tkeep not all ones
+                    on a beat without tlast
+=================== ===========================================================================
+
+An errored frame is not counted in the port's received-frame counter, and is not counted as a drop
+of any queue.
+
+Egress streams
+--------------
+
+A port sends one frame at a time. Its first beat appears once the port holds two cells of the frame
+(or the whole frame, when it has one cell). From then on tvalid stays high on every cycle up to and
+including tlast, except that it may stay unchanged while tready is low. A frame is never cut, and
+beats of two frames are never mixed. tkeep is all ones on every beat but the last, whose tkeep has
+the form ``2^n - 1``. tdata bytes outside tkeep are undefined.
+
+The egress port is meant to feed a MAC that drains at 1 Gb/s from a transmit FIFO of at least eight
+beats. Line rate on a port holds with that FIFO: the time from a frame's tlast to the next frame's
+first beat is at most 24 cycles when the next frame is already queued, which eight beats of FIFO
+cover. A sink with a deeper FIFO is served as well, and one that lowers tready only delays the
+port.
+
+``egress_pause[p]`` stops port p from choosing a new frame. It never cuts a frame in progress. A
+frame that the port had already chosen when pause rose is sent in full.
+
+Scheduling
+~~~~~~~~~~
+
+Each port chooses its next frame when the last beat of its current frame is accepted, or at once
+when it is idle. The protected class has strict priority over the other classes. The other classes
+share the port by deficit round robin. Each class has a quantum in bytes of at least 2,048 (the
+QUANTUM registers). A class's deficit grows by its quantum when its turn comes, a frame is sent while
+its byte count is within the deficit, and the deficit is reset to zero when the class's queue is
+empty. Frames of one queue always leave in the order they were enqueued.
+
+The protected-class latency bound is the customer's: class 7 sees an enqueue-to-first-byte latency
+of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
+follows. Let a protected-class frame's last ingress beat be accepted in cycle T, with no earlier
+protected-class frame waiting for the same egress port, and let E be T or, when the port is then
+sending a frame, the cycle in which that frame's tlast is accepted. The frame's first beat has
+tvalid high no later than cycle E + 64 while the egress port has ``egress_pause`` low and
+``m_axis_tready`` high.
+
+Admission
+---------
+
+Every cell passes one write slot, one cell per cycle. The slot serves the ports with a ready cell in
+round robin. A cell is ready when eight beats or tlast have been taken. A decision is made for every
+cell. The first cell of a frame decides which copies are accepted, and any cell may drop the whole
+frame. A frame dropped after some of its cells were written gives those cells back at once, and the
+port discards the rest of the frame.
+
+Terms
+~~~~~
+
+All amounts are in cells, except those for entries.
+
+=============== ================================================================================
+term            meaning
+=============== ================================================================================
+free            cells that hold no frame data in use (FREE_CELLS)
+len[q]          cells of the frame copies in queue q. A multicast frame counts in each queue.
+frames[q]       frame copies in queue q
+pending[q]      cells already written of frames still arriving or waiting for replication that
+                carry an accepted copy for q
+used[q]         cells charged to q's reserve. A cell is charged to at most one queue, from its
+                write until it is free again.
+held            the sum over q of ``max(0, reserve[q] - used[q])`` (HELD_CELLS)
+shared free     ``free - held``, taken as zero when negative
+key[q]          ``len[q] - reserve[q]`` when q is not a protected-class queue, holds a frame, and
+                ``len[q] - head cells[q] >= reserve[q]``; otherwise 0
+Max             the queue that victim selection names (MAX_QUEUE)
+H               the cell headroom, 32 cells
+H_e             the entry headroom, 32 entries
+=============== ================================================================================
+
+Entries are a second pool. Free entries are those in no queue and promised to no accepted copy.
+Held entries are the sum over q of ``max(0, reserve[q] - frames[q] - pending frames[q])``, where
+pending frames[q] counts accepted copies for q not yet appended. Shared entries are free entries
+minus held entries.
+
+The first cell
+~~~~~~~~~~~~~~
+
+At the first cell of a frame of class c, each destination q is refused when any of these holds:
+
+* ``len[q] + pending[q] >= CLASS_LIMIT[c]``;
+* no entry is available: the copy is outside its entry reserve
+  (``frames[q] + pending frames[q] >= reserve[q]``) and shared entries are zero, or no free entry
+  is left at all;
+* the frame's replicator FIFO is full. Protected-class frames and the other classes have a FIFO of
+  16 frames each.
+
+The accepted destinations form the copy mask. A frame with an empty copy mask is dropped. The frame
+is within reserve when every accepted copy q has ``used[q] < reserve[q]``. Its cells are then
+charged to the lowest-numbered accepted queue, called its charge queue.
+
+Every cell
+~~~~~~~~~~
+
+A cell of a frame within reserve is charged and written while ``used`` of the charge queue is below
+its reserve and free is above zero. Any other cell is written when shared free is above zero and,
+for the first cell, one of these holds:
+
+* shared free is above H, or pushout is enabled and ``key[Max] > 0`` (pushout mode);
+* with pushout disabled (tail-drop mode), shared free covers one maximum frame (32 cells) for the
+  new frame and the rest of a maximum frame for each frame in flight that is not within reserve.
+  A frame within reserve whose charge queue has at least 32 unused reserve cells is exempt, so
+  admitted frames are not cut.
+
+Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
+takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank
+that the reader is not using. The port's staging cells and tready absorb the wait.
+
+Pushout
+~~~~~~~
+
+While pushout is enabled, key[Max] is above zero, and either shared free plus the cells promised by
+pushouts in flight is at most H, or shared entries plus the entries promised by pushouts in flight
+is at most H_e, the engine removes the head frame copy of Max, one removal per cycle. A unicast
+copy promises its cells, and a multicast copy promises none, because its cells stay until its last
+copy is released. Every removal is checked against the queue as it is at that cycle: the queue
+holds a frame, is not a protected-class queue, is not being dequeued by its egress port in the same
+cycle, and keeps ``len - head cells >= reserve``. So the protected class is never a victim and no
+queue is pushed below its reserve. A frame whose transmission has started has already left its
+queue, so pushout takes the next frame.
+
+V16 keeps Max as the quasi-longest queue. Each append to q and each removal from q compares key[q]
+with key[Max]. A removal from Max itself compares against a runner-up kept by a scan, which visits
+one queue per cycle. Max is a queue of the largest key within NUM_QUEUES cycles of the last change
+to any length, head or reserve. V8 takes Max from a two-stage pipelined maximum over all 64 keys,
+which lags the keys by two cycles.
+
+Multicast
+~~~~~~~~~
+
+A frame with several accepted copies is stored once. One copy is appended per cycle, the protected
+class first, and a protected-class frame may be appended between two copies of another frame. The
+frame's cells stay in the buffer until every copy has been sent or pushed out.
+
+Frame order
+~~~~~~~~~~~
+
+Copies are appended to a queue in the order their frames' last cells were written. Two frames
+arriving on one ingress port for the same queue keep their order. Frames arriving on different
+ports meet in an order that depends on cell timing, and a test must not assume one.
+
+Where requests meet
+-------------------
+
+================================================= =====================================================
+meeting                                           outcome
+================================================= =====================================================
+dequeue and pushout of one queue in one cycle     the dequeue is done, the pushout is cancelled and the
+                                                  engine may try again
+append to a queue whose last copy leaves in the   the queue holds exactly the appended copy
+same cycle
+cell write and cell read in one bank              never happens; the write uses another bank
+two releases of one frame in one cycle            both count; the cells are freed once, after the last
+statistic event and a write of its counter        the counter reads as the events of that cycle only
+RESERVE write while len or used changes           both take effect; HELD_CELLS and the admission
+                                                  decisions reflect the new reserve from the third
+                                                  cycle after the write
+CONTROL write clearing the pushout enable         no pushout is issued from the next cycle on; cells
+                                                  already deciding see the new value
+several ports with a ready cell                   round robin, one past the last winner; order free
+several egress ports asking for a dequeue or read round robin, protected-class frames and the first
+                                                  two cells of a frame first; order free
+================================================= =====================================================
+
+APB
+---
+
+The APB slave follows AMBA APB with 16-bit byte addresses and 32-bit data. ``paddr[1:0]`` is
+ignored. PREADY is low in the setup phase and rises in the second cycle of the access phase, so
+every transfer has one wait state, and it is low while the block is in reset. PSLVERR is valid with
+PREADY. It is high for an address that is not mapped and for a write to a read-only register. An
+erroring write changes nothing, and an erroring read returns zero.
+
+Register map
+~~~~~~~~~~~~
+
+Unused bits read as zero and ignore writes. Registers indexed by class exist for
+``c < NUM_CLASSES``, by queue for ``q < NUM_QUEUES`` and by port for ``p < NUM_PORTS``. Any other
+address is unmapped.
+
+================== ============== ====== =============================================== ==============
+name               address        access fields                                          reset
+================== ============== ====== =============================================== ==============
+ID                 0x0000         RO     32'h4D4C_5701                                   32'h4D4C_5701
+BUILD              0x0004         RO     [7:0] NUM_PORTS, [15:8] NUM_CLASSES,            build
+                                         [28:16] NUM_CELLS, [31] exact victim
+CONTROL            0x0008         RW     [0] pushout enable                              1
+FREE_CELLS         0x0010         RO     [12:0] free                                     NUM_CELLS
+FREE_ENTRIES       0x0014         RO     [12:0] free entries                             NUM_CELLS
+HELD_CELLS         0x0018         RO     [12:0] held                                     see RESERVE
+HELD_ENTRIES       0x001C         RO     [12:0] held entries                             see RESERVE
+MAX_QUEUE          0x0020         RO     [6:0] Max, [28:16] key[Max]                     0
+CLASS_LIMIT[c]     0x0040 + 4c    RW     [12:0] queue limit in cells                     NUM_CELLS
+QUANTUM[c]         0x0080 + 4c    RW     [15:0] DRR quantum in bytes                     2,048
+RESERVE[q]         0x0400 + 4q    RW     [12:0] reserve in cells                         see below
+DROP_COUNT[q]      0x0800 + 4q    RWC    [31:0] copies refused or dropped by admission   0
+PUSHOUT_COUNT[q]   0x0C00 + 4q    RWC    [31:0] copies pushed out                        0
+WATERMARK[q]       0x1000 + 4q    RWC    [12:0] highest len[q] since cleared             0
+RX_FRAMES[p]       0x2000 + 32p   RWC    [31:0] frames received without error            0
+TX_FRAMES[p]       0x2004 + 32p   RWC    [31:0] frames sent                              0
+ERROR_DEST[p]      0x2008 + 32p   RWC    [31:0] destination errors                       0
+ERROR_LENGTH[p]    0x200C + 32p   RWC    [31:0] length errors                            0
+ERROR_KEEP[p]      0x2010 + 32p   RWC    [31:0] keep errors                              0
+================== ============== ====== =============================================== ==============
+
+RESERVE resets to NUM_CELLS / (8 x NUM_PORTS) for protected-class queues (32 cells in V16, 64 in
+V8) and to 0 for the others, so the block works with no APB access. A QUANTUM write below 2,048
+stores 2,048.
+
+RWC registers are statistics. They count up and stop at their largest value. A write of any value
+clears a counter to zero, and an event in the cycle of the clear is counted after it. A write to a
+WATERMARK sets it to the queue's current len. Events that meet in one cycle are all counted, so a
+broadcast frame refused by every destination adds one to each of NUM_PORTS drop counters at once.
+
+* RX_FRAMES counts frames whose tlast was taken without an ingress error, whether admitted or not.
+* TX_FRAMES counts frames whose tlast beat left the port.
+* DROP_COUNT[q] counts each copy for q that was refused at the first cell or dropped with its frame
+  at a later cell.
+* PUSHOUT_COUNT[q] counts each copy pushed out of q.
+
+The C header ``include/mlw_tm_regs.h`` carries these offsets, fields and reset values.
+
+Reset
+-----
+
+``rst_n`` resets the whole block at once. It is taken asynchronously and released through a
+two-flop synchronizer. The block counts as in reset until the third rising edge of ``clk`` after
+``rst_n`` rises, and s_axis_tready, m_axis_tvalid and PREADY are low until then. Reset drops every
+frame in flight and every queued frame, clears the statistics and returns every register to its
+reset value. The first cycle after reset, the one that follows that third edge, behaves as on a new
+block: s_axis_tready is high on every port, a beat offered then is taken as the first beat of a
+frame, and an APB transfer whose setup phase is in that cycle is served.
+
+The block keeps no memory of a frame cut by reset. The MAC client logic on both sides must be reset
+with the block. A source must restart at the first beat of a frame, and an egress MAC must abort a
+frame whose tlast it had not seen. A source that resumes in the middle of a frame would have that
+fragment taken as a new frame.

@@ -1,0 +1,156 @@
+Mallow-TM microarchitecture
+===========================
+
+Frames enter on NUM_PORTS AXI4-Stream slaves and are packed into 64-byte cells by the ingress
+assembler. One cell per cycle passes the write slot, where the admission engine decides it and the
+cell buffer gives it a cell id in a bank that the reader is not using. A completed frame goes to the
+replicator, which appends one copy per cycle to the queue manager. Each egress port chooses frames
+from its own NUM_CLASSES queues, the reader fetches their cells one per cycle, and a serializer turns
+them back into 64-bit beats. Released copies pass a release pipeline in the queue manager, and a
+frame whose last copy is released goes back to the cell buffer as one chain.
+
+.. code-block:: text
+
+    s_axis[P] -> INGRESS -cell-> CELL BUFFER (4 banks, link RAM A/B, free FIFOs, chain FIFO)
+                   |  ^                ^ write       | read data, link -> EGRESS -> m_axis[P]
+                   v  | write/drop     |             |                     ^ egress_pause[P]
+                 ADMISSION ------------+             |        dequeue      |
+                   |   pushout                       |   +-----------------+
+                   v                                 |   v        release
+                 REPLICATOR --append--> QUEUE MANAGER <---------------------
+                                        (lists, entries, records, release pipeline)
+    APB -> CSR (configuration, status, statistics) -> every unit
+
+Sizes
+-----
+
+Every unit takes NUM_PORTS, NUM_CLASSES and NUM_CELLS as parameters. Identifiers and counts are
+carried at full-size widths from the shared package, so a smaller build uses the low values of the
+same fields.
+
+========================== ======= ======= =======
+parameter                  V16     V8      small
+========================== ======= ======= =======
+NUM_PORTS                  16      8       4
+NUM_CLASSES                8       8       2
+NUM_QUEUES                 128     64      8
+NUM_CELLS (and entries)    4,096   4,096   32
+victim selection           Max     tree    Max
+========================== ======= ======= =======
+
+A cell id is ``{index, bank}`` with the bank in the two low bits, so ids run densely from 0 to
+NUM_CELLS-1. A frame id is the id of the frame's first cell. Queue ``q`` is port ``q / NUM_CLASSES``
+and class ``q % NUM_CLASSES``, and the top class is the protected class.
+
+Memories
+--------
+
+All memories sit behind ``mlw_sram_1p`` and ``mlw_sram_2p``. A read returns data in the cycle after
+the read enable and holds it until the next read. The behavioral model returns X for a word that has
+not been written since power-up and, in the two-port wrapper, for a read of the address written in
+the same cycle, so a missing forward shows up in simulation. Under ``MLW_SYNTHESIS`` the wrappers
+tile the IHP SG13G2 macros.
+
+================= =================== ====== ============================ =====================
+memory            size                type   written by                   read by
+================= =================== ====== ============================ =====================
+cell data         4 x 1,024 x 512     1P     write slot                   reader
+link copy A       4,096 x 12          2P     write slot                   reader
+link copy B       4,096 x 12          2P     write slot                   reclaim walker
+bank free FIFO    4 x 1,024 x 10      2P     reclaim walker               allocator
+chain FIFO        1,024 x 30          2P     release pipeline, drops      reclaim walker
+frame record      4,096 x 36          2P     frame completion             release pipeline
+release count     4,096 x 5           2P     release pipeline             release pipeline
+entry copy D, P   4,096 x 43 each     2P     append                       dequeue, pushout
+entry free list   4,096 x 12          2P     removal ports                append
+================= =================== ====== ============================ =====================
+
+Unit interfaces
+---------------
+
+Signals between units are named ``source_destination_meaning``. State that several units read is
+named ``unit_meaning``. Suffix ``_s1`` marks the write slot. All records are packed structs of the
+shared package.
+
+Write slot
+~~~~~~~~~~
+
+The ingress registers one granted cell into the slot (``ingress_admission_valid_s1`` and
+``ingress_admission_cell_s1``). A port never has more than one cell in the slot, and a cell stays in
+the slot, unchanged, until it fires.
+
+* The admission engine answers combinationally from the slot cell and its own registered state.
+  Exactly one of ``admission_ingress_write_s1`` and ``admission_ingress_drop_s1`` is high while the
+  slot is valid. An abort cell (``error`` set) always gets drop. ``admission_ingress_copies_s1`` is
+  the frame's accepted copy mask, the same for every cell of the frame, and is valid with write.
+  ``admission_ingress_charge_s1`` is the frame's reserve charge and is valid with write on the last
+  cell.
+* The cell buffer answers combinationally with ``buffer_ingress_ready_s1`` and the cell id it would
+  give, ``buffer_ingress_cell_s1``. Neither depends on the write request.
+* The slot fires when ``valid & (drop | (write & ready))``. The ingress drives
+  ``ingress_admission_fire_s1`` and ``ingress_buffer_write_s1 = fire & write``. A cell that is to be
+  written but finds ready low waits in the slot, and no unit changes state for it.
+* On a written cell the buffer stores the data in that cell and, when the cell is not the first of
+  its frame, writes ``link[ingress_buffer_link_cell_s1] = cell`` to both link copies.
+* On a dropped frame whose earlier cells were written, the ingress sends them as one chain
+  (``ingress_buffer_chain_valid_s1``) in the same cycle, and the port discards to tlast.
+* On a written last cell the ingress writes the frame record
+  ``{tail, cells, planned copies, charge}`` (``ingress_queue_record_*``) and hands
+  ``{frame id, cells, bytes, multicast, class, copies}`` to the replicator, both in the same cycle.
+
+Appends
+~~~~~~~
+
+The replicator drives at most one append per cycle (``replicator_queue_append_*``), and the queue
+manager always takes it. The admission engine watches the same signals to move a copy's cells from
+pending to the queue length in the same cycle. When a frame's last copy is appended the replicator
+returns its FIFO slot (``replicator_admission_release_valid``, with the FIFO it came from).
+
+Dequeue and pushout
+~~~~~~~~~~~~~~~~~~~
+
+Both are request and response ports. A request is presented from the requester's flops, checked by
+the queue manager in the same cycle against the queue state as updated by that cycle's other
+operations, and answered from flops in the next cycle with ``done`` (removed) or not (cancelled) and
+the removed copy's description.
+
+* A dequeue carries the queue and the head entry the egress port expects. It is done when the queue
+  is not empty and its head is that entry.
+* A pushout carries only the queue and is accepted while ``queue_admission_pushout_ready`` is high.
+  It removes the queue's current head when the queue is not empty, is not a protected-class queue,
+  was not dequeued in the same cycle, and keeps ``length - head cells >= reserve``. Pushouts on one
+  queue may follow each other every cycle.
+* A removed copy frees its entry. A pushed-out copy is released into the release pipeline.
+
+Queue state
+~~~~~~~~~~~
+
+``queue_frames``, ``queue_length`` and ``queue_head`` are registered and show every update of the
+previous clock edge. ``queue_head_valid[q]`` is low while a queue is empty and may be low for one
+cycle after a removal while the successor is read from the entry RAM. Readers treat a queue whose
+head is not valid as not eligible in that cycle. ``queue_free_entries`` counts entries that are
+neither in a queue nor allocated.
+
+Cell reads
+~~~~~~~~~~
+
+The egress decides in cycle N-1 which cell is read in cycle N and presents it from flops
+(``egress_buffer_read_valid``, ``egress_buffer_read_cell``). The allocator treats that cell's bank as
+busy in cycle N. Data and the cell's link word appear on ``buffer_egress_data`` and
+``buffer_egress_link`` in cycle N+1 only. When a write had to wait in cycle N because every free cell
+was in the read bank, the buffer raises ``buffer_egress_avoid_valid`` with that bank in cycle N+1,
+and the egress must not choose a cell of that bank in that cycle.
+
+Releases and chains
+~~~~~~~~~~~~~~~~~~~
+
+The egress releases a copy when it reads the copy's last cell (``egress_queue_release_*``, at most
+one per cycle, always taken). The release pipeline frees a frame when its last planned copy is
+released. It sends ``{head, tail, cells}`` to the buffer's chain FIFO and, in the same cycle, the
+frame record to the admission engine (``queue_admission_free_*``), which returns the frame's reserve
+charge. The chain FIFO takes one chain from the release pipeline and one from the write slot in a
+cycle. ``buffer_queue_chain_pause`` asks the queue manager to hold its pushout port while the chain
+FIFO is nearly full.
+
+``buffer_free_cells`` counts cells in the bank free FIFOs, the fresh counters, the chain FIFO and
+the walker. It is registered and falls by one at the edge of each write.
