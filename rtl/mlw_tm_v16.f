@@ -1,16 +1,15 @@
-+incdir+${MLW_ROOT}/rtl
-${MLW_ROOT}/rtl/mlw_pkg.sv
-${MLW_ROOT}/rtl/mlw_sram_1p.sv
-${MLW_ROOT}/rtl/mlw_sram_2p.sv
-${MLW_ROOT}/rtl/mlw_reset_sync.sv
-${MLW_ROOT}/rtl/mlw_ingress_port.sv
-${MLW_ROOT}/rtl/mlw_ingress.sv
-${MLW_ROOT}/rtl/mlw_cell_buffer.sv
-${MLW_ROOT}/rtl/mlw_queue_manager.sv
-${MLW_ROOT}/rtl/mlw_replicator.sv
-${MLW_ROOT}/rtl/mlw_admission.sv
-${MLW_ROOT}/rtl/mlw_egress_port.sv
-${MLW_ROOT}/rtl/mlw_egress.sv
-${MLW_ROOT}/rtl/mlw_csr.sv
-${MLW_ROOT}/rtl/mlw_tm.sv
-${MLW_ROOT}/rtl/mlw_tm_v16.sv
++incdir+rtl
+rtl/mlw_pkg.sv
+rtl/mlw_fifo.sv
+rtl/mlw_rr_arbiter.sv
+rtl/mlw_reset_sync.sv
+-f rtl/mlw_sram.f
+-f rtl/mlw_ingress.f
+-f rtl/mlw_cell_buffer.f
+-f rtl/mlw_queue_manager.f
+-f rtl/mlw_replicator.f
+-f rtl/mlw_admission.f
+-f rtl/mlw_egress.f
+-f rtl/mlw_csr.f
+rtl/mlw_tm.sv
+rtl/mlw_tm_v16.sv

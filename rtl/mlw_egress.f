@@ -1,0 +1,2 @@
+rtl/mlw_egress_port.sv
+rtl/mlw_egress.sv

@@ -1,0 +1,2 @@
+rtl/mlw_ingress_port.sv
+rtl/mlw_ingress.sv

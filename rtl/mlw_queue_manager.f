@@ -1,0 +1,1 @@
+rtl/mlw_queue_manager.sv

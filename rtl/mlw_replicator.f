@@ -1,0 +1,1 @@
+rtl/mlw_replicator.sv
