@@ -102,16 +102,18 @@ Egress streams
 --------------
 
 A port sends one frame at a time. Its first beat appears once the port holds two cells of the frame
-(or the whole frame, when it has one cell). From then on tvalid stays high on every cycle up to and
-including tlast, except that it may stay unchanged while tready is low. A frame is never cut, and
-beats of two frames are never mixed. tkeep is all ones on every beat but the last, whose tkeep has
-the form ``2^n - 1``. tdata bytes outside tkeep are undefined.
+(or the whole frame, when it has one cell). A frame is never cut, and beats of two frames are never
+mixed. tkeep is all ones on every beat but the last, whose tkeep has the form ``2^n - 1``. tdata
+bytes outside tkeep are undefined.
 
 The egress port is meant to feed a MAC that drains at 1 Gb/s from a transmit FIFO of at least eight
-beats. Line rate on a port holds with that FIFO: the time from a frame's tlast to the next frame's
-first beat is at most 24 cycles when the next frame is already queued, which eight beats of FIFO
-cover. A sink with a deeper FIFO is served as well, and one that lowers tready only delays the
-port.
+beats. With such a sink, which takes no more than eight beats ahead of its drain, tvalid stays high
+from the first beat to tlast on every cycle in which tready is high, so the MAC never runs empty
+inside a frame. A sink with a deeper FIFO may take beats faster than that and can then see tvalid low
+inside a frame. From its first beat on, every frame is delivered at no less than 1 Gb/s, so such a
+sink does not run empty inside a frame either. Line rate on a port holds with the eight-beat FIFO:
+the time from a frame's tlast to the next frame's first beat is at most 24 cycles when the next
+frame is already queued, and eight beats of FIFO cover it.
 
 ``egress_pause[p]`` stops port p from choosing a new frame. It never cuts a frame in progress. A
 frame that the port had already chosen when pause rose is sent in full.
