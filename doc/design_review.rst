@@ -1,0 +1,197 @@
+Mallow-TM design review
+=======================
+
+The plan was read by reviewers who had no part in it and had only the requirements and the plan.
+They worked concrete cases through it and reported the faults they could show. A second reading of
+the plan and the requirements added six more cases, and writing the specification found four. Each
+row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
+test or run that covers it.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A queue holds one frame and is Max. A dequeue that waited in the arbiter and a pushout both
+       act on the state they saw. The second removes from an empty queue, frees the entry and chain
+       twice and wraps len. Pipelined pushouts on one queue, each seeing the old len, push it below
+       its reserve.
+     - data corruption
+     - Every removal is checked in the cycle the queue manager updates the queue, against forwarded
+       state. A dequeue carries the head entry it expects. A pushout names only the queue and
+       removes the current head if it is still eligible. A failing request is cancelled back to its
+       source, and a dequeue wins over a pushout of the same queue in the same cycle.
+     - TEST_DR1
+   * - 2
+     - Broadcast 64-byte frames at line rate use up all entries while only about 300 cells are in
+       use. No admission check fires and the replicator drops a protected-class copy that is within
+       its reserve.
+     - requirement missed
+     - Entries are a second admission pool with free, promised and held entries and a headroom
+       H_e. An entry shortage raises pushout demand. The replicator never drops, and an empty pool
+       there is an assertion.
+     - TEST_DR2
+   * - 3
+     - Use case 4 needs one append per cycle, so pushouts must remove about 0.6 copies per cycle
+       beside the egress dequeues. One removal port with two cycles per removal on a queue gives
+       less than that in total.
+     - target missed
+     - Separate dequeue and pushout ports on two copies of the entry RAM, whose word describes the
+       successor entry in full, so removals run back to back on one queue. The entry free list
+       takes two frees a cycle.
+     - TEST_DR3
+   * - 4
+     - At fan-out 2 and full load the single write port of the frame record needs 1.1 writes per
+       cycle. The release backlog grows without bound and cells never return.
+     - hang or cell leak
+     - Completion writes the frame record, which only it writes. The release pipeline alone writes
+       a release-count RAM, and a flop vector marks a new frame's count as zero. Releases that meet
+       wait in a short FIFO that holds the pushout port, never the reader.
+     - TEST_DR4
+   * - 5
+     - A port commits a 2,048-byte class-0 frame while its current frame still has a cell to send.
+       A protected-class frame arriving a cycle later waits for both, longer than its bound.
+     - requirement missed
+     - A port chooses its next frame only when the last beat of its current frame is accepted, and
+       the choice-to-first-beat latency is kept short. The eight-beat sink that line rate assumes is
+       specified.
+     - TEST_DR5
+   * - 6
+     - Max's head frame is larger than its excess over reserve, so Max cannot be pushed out.
+       Frames are still accepted on the strength of pushout, and they drain the cells held for
+       protected-class reserves.
+     - requirement missed
+     - Max is tracked on key, the excess a pushout can really remove. Acceptance on the strength of
+       pushout needs key[Max] above zero, and a cell outside reserve is written only while shared
+       free is above zero, so held cells serve only frames within reserve.
+     - TEST_DR6
+   * - 7
+     - Admission looked at len only at the first cell. With pushout off, fifteen ports start
+       maximum frames just above the headroom, use up the held protected-class cells and are then
+       cut. Sixteen ports starting frames into one queue overshoot its reserve and limit.
+     - requirement missed
+     - pending counts the written cells of frames still arriving for each accepted copy, every cell
+       is decided in the write slot, and the pushout enable is read on every cell. Tail-drop mode
+       covers the frames in flight (see row 14).
+     - TEST_DR7
+   * - 8
+     - Two paused ports hold many two-copy multicast frames and one of their queues is Max. Each
+       pushout removes a copy that frees nothing, and Max stays there until the scan comes round, so
+       far more copies are lost than exact pushout would lose.
+     - requirement missed
+     - Pushout is driven by a level that counts only cells really promised. A multicast copy
+       promises none. A removal from Max compares against a runner-up kept by the scan, so Max
+       moves at once.
+     - TEST_DR8
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 9
+     - Cut-through MACs with deep FIFOs take beats as fast as they are offered. Fifteen ports start
+       protected-class frames while port 15 is in mid-frame, and read priority for the protected
+       class starves port 15 until its MAC runs empty.
+     - requirement missed
+     - The read-slot arbiter favours only the first two cells of a frame. Later cells are served
+       round robin, so every port in mid-frame gets at least one read in NUM_PORTS and is delivered
+       above 1 Gb/s. A deep cut-through sink is among the testbench models.
+     - TEST_R9
+   * - 10
+     - Broadcast overload of lower classes fills the one replicator FIFO. A protected-class frame
+       within its reserve finds no slot, or waits hundreds of cycles for its append.
+     - requirement missed
+     - The protected class has its own replicator FIFO and slot promises. It is served first and
+       may be appended between two copies of another frame.
+     - TEST_R10
+   * - 11
+     - All queues hold a frame at their reserve. Protected-class frames are dequeued, so held rises
+       at once while free rises only as the cells are read. New protected-class frames within
+       reserve then find no cell.
+     - requirement missed
+     - A cell is charged to at most one queue's reserve, from its write until it is free again, and
+       held is computed from those charges. len still drives victim selection.
+     - TEST_R11
+   * - 12
+     - The block alone is reset while a MAC is in mid-frame on either side. The egress MAC joins two
+       frames, and an ingress source that resumes in mid-frame has its fragment taken as a frame.
+     - specification gap
+     - The specification states that the MAC client logic on both sides is reset with the block and
+       restarts at a frame boundary. The block cannot tell a resumed fragment from a frame.
+     - TEST_R12
+   * - 13
+     - All queues have a reserve of eight and the ports are paused. Class-0 broadcasts use every
+       shared entry while few cells are used. The entry trigger compares all free entries with H_e
+       and never fires, so the longest queues keep their excess.
+     - requirement missed
+     - The entry trigger uses shared entries less the entries promised to accepted copies, plus the
+       entries promised by pushouts in flight.
+     - TEST_R13
+   * - 14
+     - With pushout off, a protected-class frame with unused reserve is refused because shared free
+       does not cover every frame in flight. With no frame in flight, a maximum frame is admitted on
+       eleven shared cells and then cut.
+     - requirement missed
+     - A frame whose charge queue has room in its reserve for a maximum frame is exempt. Any other
+       new frame needs shared free to cover a maximum frame for itself and the rest of one for every
+       frame in flight that is not exempt.
+     - TEST_R14
+
+Specification
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 15
+     - A pushout that carries the head entry it expects cannot follow another pushout of the same
+       queue in the next cycle, because the engine learns the successor only from the entry RAM read
+       inside the queue manager. Pushouts on Max would run at half rate.
+     - target missed
+     - A pushout names only the queue. The queue manager removes the head it holds at that cycle,
+       with forwarding, and answers with what it removed.
+     - TEST_R15
+   * - 16
+     - The plan asked that tvalid stay high from the first beat to tlast while tready is high. A
+       sink faster than line rate on every port asks for about two cells a cycle and no reader can
+       keep that promise.
+     - specification gap
+     - The promise holds for sinks that take at most eight beats ahead of a 1 Gb/s drain. Deeper
+       sinks are promised a delivery rate of at least 1 Gb/s, which keeps them from running empty.
+     - TEST_R16
+   * - 17
+     - Frames that are complete but still wait in the replicator were counted in neither len nor
+       pending, so a queue's reserve and limit ignored them.
+     - requirement missed
+     - pending counts a copy's cells until the copy is appended, in the same cycle as len takes
+       them.
+     - TEST_R17
+   * - 18
+     - With a two-flop reset synchronizer the block cannot accept a beat in the cycle in which
+       rst_n rises, so "the first cycle after reset" was undefined.
+     - specification gap
+     - The block leaves reset at the third rising edge after rst_n rises, and the cycle after that
+       edge is the first cycle after reset.
+     - TEST_R18
