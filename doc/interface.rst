@@ -165,8 +165,9 @@ shared free     ``free - held``, taken as zero when negative
 key[q]          ``len[q] - reserve[q]`` when q is not a protected-class queue, holds a frame, and
                 ``len[q] - head cells[q] >= reserve[q]``; otherwise 0
 Max             the queue that victim selection names (MAX_QUEUE)
-H               the cell headroom, 32 cells
-H_e             the entry headroom, 32 entries
+H               the cell headroom: 32 cells, or NUM_CELLS / 4 where that is smaller (8 in the
+                small build)
+H_e             the entry headroom: 2 x NUM_PORTS entries
 =============== ================================================================================
 
 Entries are a second pool. Free entries are those in no queue and promised to no accepted copy.
@@ -180,9 +181,10 @@ The first cell
 At the first cell of a frame of class c, each destination q is refused when any of these holds:
 
 * ``len[q] + pending[q] >= CLASS_LIMIT[c]``;
-* no entry is available: the copy is outside its entry reserve
-  (``frames[q] + pending frames[q] >= reserve[q]``) and shared entries are zero, or no free entry
-  is left at all;
+* no entry is available for it. Copies are ranked by destination port, lowest first, and each
+  accepted copy uses one entry. A copy is refused when the entries used by lower-ranked copies of
+  the same frame leave no free entry for it, or when it is outside its entry reserve
+  (``frames[q] + pending frames[q] >= reserve[q]``) and they leave no shared entry for it;
 * the frame's replicator FIFO is full. Protected-class frames and the other classes have a FIFO of
   16 frames each.
 
@@ -197,11 +199,14 @@ A cell of a frame within reserve is charged and written while ``used`` of the ch
 its reserve and free is above zero. Any other cell is written when shared free is above zero and,
 for the first cell, one of these holds:
 
-* shared free is above H, or pushout is enabled and ``key[Max] > 0`` (pushout mode);
+* with pushout enabled (pushout mode), shared free is above H or ``key[Max] > 0``;
 * with pushout disabled (tail-drop mode), shared free covers one maximum frame (32 cells) for the
-  new frame and the rest of a maximum frame for each frame in flight that is not within reserve.
-  A frame within reserve whose charge queue has at least 32 unused reserve cells is exempt, so
-  admitted frames are not cut.
+  new frame and the rest of a maximum frame for each frame in flight that is not exempt.
+
+In tail-drop mode every first cell is checked, whether the frame is within reserve or not. A frame
+within reserve is exempt from the shared-free check when its charge queue's room is at least 32
+cells, where room is ``reserve - used`` less the rest of a maximum frame for each exempt frame in
+flight that is charged to the same queue. So no admitted frame is cut in tail-drop mode.
 
 Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
 takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank
@@ -223,7 +228,8 @@ queue, so pushout takes the next frame.
 V16 keeps Max as the quasi-longest queue. Each append to q and each removal from q compares key[q]
 with key[Max]. A removal from Max itself compares against a runner-up kept by a scan, which visits
 one queue per cycle. Max is a queue of the largest key within NUM_QUEUES cycles of the last change
-to any length, head or reserve. V8 takes Max from a two-stage pipelined maximum over all 64 keys,
+to any length, head or reserve. The engine decides each pushout from the Max and key of the
+previous cycle and the pushout enable of the current cycle. V8 takes Max from a two-stage pipelined maximum over all 64 keys,
 which lags the keys by two cycles.
 
 Multicast

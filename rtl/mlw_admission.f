@@ -1,1 +1,6 @@
+rtl/mlw_held_sum.sv
+rtl/mlw_max_select.sv
+rtl/mlw_max_tree.sv
+rtl/mlw_max_tracker.sv
+rtl/mlw_pushout_engine.sv
 rtl/mlw_admission.sv

@@ -1,0 +1,250 @@
+// Invariants of the admission engine, bound into every mlw_admission instance.
+module mlw_admission_checker
+  import mlw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned NUM_CELLS = 4096,
+    parameter bit EXACT_VICTIM = 1'b0,
+    localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES,
+    localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES),
+    localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1),
+    localparam int unsigned SLOT_COUNT_W = $clog2(REPLICATOR_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic ingress_admission_valid_s1,
+    input slot_cell_t ingress_admission_cell_s1,
+    input logic admission_ingress_write_s1,
+    input logic admission_ingress_drop_s1,
+
+    input count_t queue_free_entries,
+    input count_t [NUM_QUEUES-1:0] queue_frames,
+    input count_t [NUM_QUEUES-1:0] queue_length,
+    input entry_desc_t [NUM_QUEUES-1:0] queue_head,
+    input logic [NUM_QUEUES-1:0] queue_head_valid,
+    input count_t [NUM_QUEUES-1:0] csr_reserve,
+    input logic csr_pushout_enable,
+
+    input logic queue_admission_pushout_ready,
+    input logic admission_queue_pushout_valid,
+    input queue_id_t admission_queue_pushout_queue,
+    input logic queue_admission_response_valid,
+
+    input count_t admission_csr_held_cells,
+    input count_t admission_csr_held_entries,
+    input queue_id_t admission_csr_max_queue,
+    input count_t admission_csr_max_key,
+
+    input count_t [NUM_QUEUES-1:0] used_q,
+    input count_t [NUM_QUEUES-1:0] pending_q,
+    input logic [NUM_QUEUES-1:0][PENDING_FRAMES_W-1:0] pending_frames_q,
+    input count_t total_pending_frames_q,
+    input logic [1:0][SLOT_COUNT_W-1:0] fifo_slots_q,
+    input count_t promised_cells
+);
+
+  localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
+  localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int unsigned PROMISED_MAX = 18 * MAX_FRAME_CELLS;
+
+  int unsigned held_cells_now;
+  int unsigned held_entries_now;
+  int unsigned key_now[NUM_QUEUES];
+  int unsigned key_largest;
+  logic keys_changed;
+  int unsigned stable_cycles;
+  int unsigned cycles_out_of_reset;
+
+  // REFERENCE VALUES FROM THE DEFINITIONS
+  always_comb begin
+    held_cells_now = 0;
+    held_entries_now = 0;
+    key_largest = 0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      int unsigned reserve;
+      int unsigned length;
+      int unsigned consumed;
+      reserve  = int'(csr_reserve[queue]);
+      length   = int'(queue_length[queue]);
+      consumed = int'(queue_frames[queue]) + int'(pending_frames_q[queue]);
+      if (reserve > int'(used_q[queue])) held_cells_now += reserve - int'(used_q[queue]);
+      if (reserve > consumed) held_entries_now += reserve - consumed;
+      key_now[queue] = 0;
+      if ((queue % NUM_CLASSES) != PROTECTED_CLASS && queue_head_valid[queue] &&
+          length >= reserve + int'(queue_head[queue].frame.cells)) begin
+        key_now[queue] = length - reserve;
+      end
+      if (key_now[queue] > key_largest) key_largest = key_now[queue];
+    end
+  end
+
+  int unsigned held_cells_past1;
+  int unsigned held_cells_past2;
+  int unsigned held_entries_past1;
+  int unsigned held_entries_past2;
+  int unsigned key_past1[NUM_QUEUES];
+  int unsigned key_past2[NUM_QUEUES];
+  int unsigned key_largest_past1;
+  int unsigned key_largest_past2;
+  logic [QUEUE_INDEX_W-1:0] max_past1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_out_of_reset <= 0;
+      stable_cycles <= 0;
+    end else begin
+      if (cycles_out_of_reset < 1000) cycles_out_of_reset <= cycles_out_of_reset + 1;
+      stable_cycles <= keys_changed ? 0 : stable_cycles + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_cells_past1 <= held_cells_now;
+    held_cells_past2 <= held_cells_past1;
+    held_entries_past1 <= held_entries_now;
+    held_entries_past2 <= held_entries_past1;
+    key_past1 <= key_now;
+    key_past2 <= key_past1;
+    key_largest_past1 <= key_largest;
+    key_largest_past2 <= key_largest_past1;
+    max_past1 <= admission_csr_max_queue[QUEUE_INDEX_W-1:0];
+  end
+
+  always_comb begin
+    keys_changed = (cycles_out_of_reset == 0);
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (key_now[queue] != key_past1[queue]) keys_changed = 1'b1;
+    end
+  end
+
+  function automatic int unsigned saturate(int unsigned value);
+    return (value > COUNT_MAX) ? COUNT_MAX : value;
+  endfunction
+
+  // WRITE SLOT
+  a_slot_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_admission_valid_s1 |-> (admission_ingress_write_s1 != admission_ingress_drop_s1));
+
+  a_slot_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !ingress_admission_valid_s1 |-> !admission_ingress_write_s1 && !admission_ingress_drop_s1);
+
+  a_error_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_admission_valid_s1 && ingress_admission_cell_s1.error |-> admission_ingress_drop_s1);
+
+  // HELD SUMS WITHIN THEIR TWO-CYCLE LAG
+  a_held_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cycles_out_of_reset >= 2 |-> int'(admission_csr_held_cells) == saturate(
+      held_cells_past2
+  ));
+
+  a_held_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cycles_out_of_reset >= 2 |-> int'(admission_csr_held_entries) == saturate(
+      held_entries_past2
+  ));
+
+  // COUNTERS NEVER WRAP
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+    a_used_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(used_q[queue]) <= NUM_CELLS);
+    a_pending_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(pending_q[queue]) <= NUM_CELLS);
+    a_pending_frames_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(pending_frames_q[queue]) <= 2 * REPLICATOR_DEPTH);
+  end
+
+  a_fifo_slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(fifo_slots_q[0]) <= REPLICATOR_DEPTH && int'(fifo_slots_q[1]) <= REPLICATOR_DEPTH);
+
+  a_promised_entries_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    total_pending_frames_q <= queue_free_entries);
+
+  a_promised_cells_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(promised_cells) <= PROMISED_MAX);
+
+  // PUSHOUT REQUESTS
+  // A request is decided from the state of the cycle before it is presented.
+  a_pushout_on_positive_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admission_queue_pushout_valid |-> cycles_out_of_reset >= 1 &&
+        admission_queue_pushout_queue[QUEUE_INDEX_W-1:0] == max_past1 &&
+        key_past1[admission_queue_pushout_queue[QUEUE_INDEX_W-1:0]] > 0);
+
+  a_pushout_not_protected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admission_queue_pushout_valid |->
+        (int'(admission_queue_pushout_queue) % NUM_CLASSES) != PROTECTED_CLASS);
+
+  a_pushout_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admission_queue_pushout_valid |-> csr_pushout_enable);
+
+  a_response_follows_request :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_admission_response_valid |-> $past(
+      admission_queue_pushout_valid && queue_admission_pushout_ready
+  ));
+
+  // MAX
+  // stable_cycles counts the unchanged cycles before this one, so keys that are also unchanged
+  // now have held for stable_cycles + 1 cycles.
+  a_max_key_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(admission_csr_max_key) == key_now[admission_csr_max_queue[QUEUE_INDEX_W-1:0]]);
+
+  if (EXACT_VICTIM) begin : g_tree
+    a_max_tree_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cycles_out_of_reset >= 2 |->
+          key_past2[admission_csr_max_queue[QUEUE_INDEX_W-1:0]] == key_largest_past2);
+  end else begin : g_tracker
+    a_max_staleness :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stable_cycles >= NUM_QUEUES - 1 && !keys_changed |->
+          key_now[admission_csr_max_queue[QUEUE_INDEX_W-1:0]] == key_largest);
+  end
+
+endmodule
+
+bind mlw_admission mlw_admission_checker #(
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_CLASSES (NUM_CLASSES),
+    .NUM_CELLS   (NUM_CELLS),
+    .EXACT_VICTIM(EXACT_VICTIM)
+) u_admission_checker (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .ingress_admission_valid_s1    (ingress_admission_valid_s1),
+    .ingress_admission_cell_s1     (ingress_admission_cell_s1),
+    .admission_ingress_write_s1    (admission_ingress_write_s1),
+    .admission_ingress_drop_s1     (admission_ingress_drop_s1),
+    .queue_free_entries            (queue_free_entries),
+    .queue_frames                  (queue_frames),
+    .queue_length                  (queue_length),
+    .queue_head                    (queue_head),
+    .queue_head_valid              (queue_head_valid),
+    .csr_reserve                   (csr_reserve),
+    .csr_pushout_enable            (csr_pushout_enable),
+    .queue_admission_pushout_ready (queue_admission_pushout_ready),
+    .admission_queue_pushout_valid (admission_queue_pushout_valid),
+    .admission_queue_pushout_queue (admission_queue_pushout_queue),
+    .queue_admission_response_valid(queue_admission_response_valid),
+    .admission_csr_held_cells      (admission_csr_held_cells),
+    .admission_csr_held_entries    (admission_csr_held_entries),
+    .admission_csr_max_queue       (admission_csr_max_queue),
+    .admission_csr_max_key         (admission_csr_max_key),
+    .used_q                        (used_q),
+    .pending_q                     (pending_q),
+    .pending_frames_q              (pending_frames_q),
+    .total_pending_frames_q        (total_pending_frames_q),
+    .fifo_slots_q                  (fifo_slots_q),
+    .promised_cells                (promised_cells)
+);

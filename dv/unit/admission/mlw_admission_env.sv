@@ -1,0 +1,853 @@
+// Surroundings, reference model and scoreboard for one build of the admission engine.
+module mlw_admission_env
+  import mlw_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned NUM_CELLS = 4096,
+    parameter bit EXACT_VICTIM = 1'b0,
+    parameter string BUILD = "v16"
+);
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int PROTECTED = NUM_CLASSES - 1;
+  localparam int CLOCK_HALF = 5;
+
+  typedef mlw_admission_model#(NUM_PORTS, NUM_CLASSES, NUM_CELLS, EXACT_VICTIM) model_t;
+
+  // DUT PORTS
+  logic clk;
+  logic rst_n;
+  logic ingress_admission_valid_s1;
+  slot_cell_t ingress_admission_cell_s1;
+  logic ingress_admission_fire_s1;
+  logic admission_ingress_write_s1;
+  logic admission_ingress_drop_s1;
+  port_map_t admission_ingress_copies_s1;
+  charge_t admission_ingress_charge_s1;
+  count_t buffer_free_cells;
+  count_t queue_free_entries;
+  count_t [NUM_QUEUES-1:0] queue_frames;
+  count_t [NUM_QUEUES-1:0] queue_length;
+  entry_desc_t [NUM_QUEUES-1:0] queue_head;
+  logic [NUM_QUEUES-1:0] queue_head_valid;
+  logic replicator_queue_append_valid;
+  queue_id_t replicator_queue_append_queue;
+  frame_desc_t replicator_queue_append_frame;
+  logic replicator_admission_release_valid;
+  logic replicator_admission_release_protected;
+  logic queue_admission_free_valid;
+  frame_record_t queue_admission_free_record;
+  logic queue_admission_pushout_ready;
+  logic admission_queue_pushout_valid;
+  queue_id_t admission_queue_pushout_queue;
+  logic queue_admission_response_valid;
+  logic queue_admission_response_done;
+  queue_id_t queue_admission_response_queue;
+  frame_desc_t queue_admission_response_frame;
+  count_t [NUM_CLASSES-1:0] csr_class_limit;
+  count_t [NUM_QUEUES-1:0] csr_reserve;
+  logic csr_pushout_enable;
+  count_t admission_csr_held_cells;
+  count_t admission_csr_held_entries;
+  queue_id_t admission_csr_max_queue;
+  count_t admission_csr_max_key;
+  logic admission_csr_drop_valid;
+  class_id_t admission_csr_drop_class;
+  port_map_t admission_csr_drop_copies;
+
+  mlw_admission #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_CLASSES (NUM_CLASSES),
+      .NUM_CELLS   (NUM_CELLS),
+      .EXACT_VICTIM(EXACT_VICTIM)
+  ) u_dut (
+      .clk                                   (clk),
+      .rst_n                                 (rst_n),
+      .ingress_admission_valid_s1            (ingress_admission_valid_s1),
+      .ingress_admission_cell_s1             (ingress_admission_cell_s1),
+      .ingress_admission_fire_s1             (ingress_admission_fire_s1),
+      .admission_ingress_write_s1            (admission_ingress_write_s1),
+      .admission_ingress_drop_s1             (admission_ingress_drop_s1),
+      .admission_ingress_copies_s1           (admission_ingress_copies_s1),
+      .admission_ingress_charge_s1           (admission_ingress_charge_s1),
+      .buffer_free_cells                     (buffer_free_cells),
+      .queue_free_entries                    (queue_free_entries),
+      .queue_frames                          (queue_frames),
+      .queue_length                          (queue_length),
+      .queue_head                            (queue_head),
+      .queue_head_valid                      (queue_head_valid),
+      .replicator_queue_append_valid         (replicator_queue_append_valid),
+      .replicator_queue_append_queue         (replicator_queue_append_queue),
+      .replicator_queue_append_frame         (replicator_queue_append_frame),
+      .replicator_admission_release_valid    (replicator_admission_release_valid),
+      .replicator_admission_release_protected(replicator_admission_release_protected),
+      .queue_admission_free_valid            (queue_admission_free_valid),
+      .queue_admission_free_record           (queue_admission_free_record),
+      .queue_admission_pushout_ready         (queue_admission_pushout_ready),
+      .admission_queue_pushout_valid         (admission_queue_pushout_valid),
+      .admission_queue_pushout_queue         (admission_queue_pushout_queue),
+      .queue_admission_response_valid        (queue_admission_response_valid),
+      .queue_admission_response_done         (queue_admission_response_done),
+      .queue_admission_response_queue        (queue_admission_response_queue),
+      .queue_admission_response_frame        (queue_admission_response_frame),
+      .csr_class_limit                       (csr_class_limit),
+      .csr_reserve                           (csr_reserve),
+      .csr_pushout_enable                    (csr_pushout_enable),
+      .admission_csr_held_cells              (admission_csr_held_cells),
+      .admission_csr_held_entries            (admission_csr_held_entries),
+      .admission_csr_max_queue               (admission_csr_max_queue),
+      .admission_csr_max_key                 (admission_csr_max_key),
+      .admission_csr_drop_valid              (admission_csr_drop_valid),
+      .admission_csr_drop_class              (admission_csr_drop_class),
+      .admission_csr_drop_copies             (admission_csr_drop_copies)
+  );
+
+  // TEST KNOBS
+  string test_name;
+  int test_cycles;
+  int load_percent;
+  int buffer_ready_percent;
+  int append_percent;
+  int drain_percent;
+  int error_percent;
+  int multicast_percent;
+  int protected_percent;
+  int frame_cells_max;
+  int reserve_write_percent;
+  int reserve_max;
+  bit reserve_meets_update;
+  int limit_min;
+  int limit_max;
+  int entry_pool;
+  int pushout_ready_percent;
+  int head_stall_percent;
+  int enable_toggle_percent;
+  bit pushout_enable_start;
+  int quiet_every;
+  int quiet_length;
+  int reset_at;
+  int hot_queues;
+  int preload_cells;
+  int protected_reserve;
+  bit dequeue_meets_pushout;
+  int limit_every;
+
+  // SURROUNDINGS STATE
+  typedef struct {
+    int cells;
+    int planned;
+    int released;
+    int charge_target;
+    int charge_cells;
+  } frame_entry_t;
+
+  typedef struct {
+    int id;
+    int cells;
+    int class_index;
+    bit [15:0] copies;
+  } completed_t;
+
+  typedef struct {
+    int id;
+    int cells;
+    bit multicast;
+  } copy_t;
+
+  typedef struct {
+    int due;
+    int id;
+  } release_t;
+
+  model_t model;
+  int cycle;
+  int next_frame_id;
+  int port_cells[NUM_PORTS];
+  int port_sent[NUM_PORTS];
+  int port_class[NUM_PORTS];
+  int port_error_at[NUM_PORTS];
+  int port_id[NUM_PORTS];
+  bit [15:0] port_destinations[NUM_PORTS];
+  bit slot_busy;
+  int slot_port;
+  int round_robin;
+  frame_entry_t frame_table[int];
+  completed_t replicator_fifo[2][$];
+  copy_t queue_list[NUM_QUEUES][$];
+  int queue_cells[NUM_QUEUES];
+  bit head_stall[NUM_QUEUES];
+  int free_cells;
+  int entries_in_queues;
+  release_t release_pipe[$];
+  int last_release_due;
+  int class_limit[NUM_CLASSES];
+  int reserve[NUM_QUEUES];
+  bit pushout_enable;
+  bit response_next;
+  bit response_next_done;
+  int response_next_queue;
+  copy_t response_next_copy;
+  int dequeue_queue;
+  int append_fifo;
+  bit quiet;
+  int same_cycle_rewrites;
+  int stable_cycles;
+  int stable_checks;
+  int previous_keys[NUM_QUEUES];
+  int mismatches;
+
+  // CLOCK
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic int ones(bit [15:0] mask);
+    int total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) total += mask[port];
+    return total;
+  endfunction
+
+  function automatic void fail(string reason);
+    $display("RESULT %s FAIL %s", test_name, reason);
+    $fatal(1, "%s", reason);
+  endfunction
+
+  // CONFIGURATION PER TEST
+  function automatic void configure();
+    test_cycles = (NUM_QUEUES > 64) ? 6000 : (NUM_QUEUES > 8) ? 8000 : 12000;
+    load_percent = 40;
+    buffer_ready_percent = 90;
+    append_percent = 80;
+    drain_percent = 30;
+    error_percent = 3;
+    multicast_percent = 20;
+    protected_percent = 15;
+    frame_cells_max = (NUM_CELLS >= 1024) ? 32 : 6;
+    reserve_write_percent = 1;
+    reserve_max = (NUM_CELLS >= 1024) ? 64 : 4;
+    reserve_meets_update = 0;
+    limit_min = NUM_CELLS / 4;
+    limit_max = NUM_CELLS;
+    entry_pool = NUM_CELLS;
+    pushout_ready_percent = 90;
+    head_stall_percent = 20;
+    enable_toggle_percent = 0;
+    pushout_enable_start = 1;
+    quiet_every = 0;
+    quiet_length = 0;
+    reset_at = -1;
+    hot_queues = 0;
+    preload_cells = 0;
+    protected_reserve = NUM_CELLS / (8 * NUM_PORTS);
+    dequeue_meets_pushout = 0;
+    limit_every = 0;
+    case (test_name.substr(
+        0, test_name.len() - BUILD.len() - 2
+    ))
+      "refusal": begin
+        limit_min = (NUM_CELLS >= 1024) ? 2 : 3;
+        limit_max = (NUM_CELLS >= 1024) ? 12 : 16;
+        entry_pool = (NUM_CELLS >= 1024) ? 160 : 32;
+        append_percent = (NUM_CELLS >= 1024) ? 10 : 2;
+        drain_percent = 60;
+        multicast_percent = (NUM_CELLS >= 1024) ? 50 : 20;
+        frame_cells_max = (NUM_CELLS >= 1024) ? 4 : 1;
+        preload_cells = (NUM_CELLS >= 1024) ? 400 : 0;
+        limit_every = 1000;
+        if (NUM_CELLS < 1024) test_cycles = 30000;
+      end
+      "reserve": begin
+        reserve_max = (NUM_CELLS >= 1024) ? 48 : 8;
+        reserve_write_percent = 5;
+        drain_percent = 10;
+        load_percent = 60;
+      end
+      "write_rule": begin
+        load_percent = 80;
+        drain_percent = 5;
+        pushout_ready_percent = 30;
+        enable_toggle_percent = 2;
+        preload_cells = NUM_CELLS - NUM_CELLS / 16;
+      end
+      "tail_drop": begin
+        pushout_enable_start = 0;
+        reserve_write_percent = 0;
+        reserve_max = 0;
+        load_percent = 80;
+        drain_percent = 3;
+        preload_cells = NUM_CELLS - NUM_CELLS / 16;
+        protected_reserve = 0;
+      end
+      "tail_drop_reserve": begin
+        pushout_enable_start = 0;
+        reserve_write_percent = 0;
+        reserve_max = 0;
+        load_percent = 80;
+        drain_percent = 3;
+        preload_cells = NUM_CELLS - NUM_CELLS / 16;
+      end
+      "pushout": begin
+        load_percent = 80;
+        drain_percent = 20;
+        multicast_percent = 40;
+        pushout_ready_percent = 70;
+        head_stall_percent = 40;
+        hot_queues = 4;
+        preload_cells = NUM_CELLS - NUM_CELLS / 16;
+        dequeue_meets_pushout = 1;
+      end
+      "max": begin
+        load_percent = 70;
+        drain_percent = 25;
+        quiet_every = 1500;
+        quiet_length = NUM_QUEUES + 200;
+        hot_queues = 6;
+        preload_cells = NUM_CELLS / 2;
+      end
+      "reserve_rewrite": begin
+        reserve_write_percent = 30;
+        reserve_meets_update = 1;
+        reserve_max = (NUM_CELLS >= 1024) ? 120 : 6;
+        load_percent = 70;
+      end
+      "random": begin
+        load_percent = 60;
+        enable_toggle_percent = 1;
+        reserve_write_percent = 3;
+        reset_at = test_cycles / 2;
+        preload_cells = NUM_CELLS - NUM_CELLS / 8;
+      end
+      default: begin
+        $display("RESULT %s FAIL unknown test", test_name);
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+  endfunction
+
+  // SURROUNDINGS
+  function automatic void new_frame(int port);
+    port_cells[port] = $urandom_range(frame_cells_max, 1);
+    port_sent[port] = 0;
+    port_id[port] = next_frame_id;
+    next_frame_id = (next_frame_id + 1) % NUM_CELLS;
+    port_class[port] = chance(protected_percent) ? PROTECTED : $urandom_range(PROTECTED, 0);
+    if (hot_queues > 0 && chance(70)) begin
+      port_destinations[port] = 16'(1) << $urandom_range(NUM_PORTS - 1, 0) % 2;
+      port_class[port] = $urandom_range(hot_queues - 1, 0) % NUM_CLASSES;
+      if (port_class[port] == PROTECTED) port_class[port] = 0;
+    end else if (chance(multicast_percent)) begin
+      port_destinations[port] = 16'($urandom_range(65535, 1)) & 16'((1 << NUM_PORTS) - 1);
+      if (port_destinations[port] == 0) port_destinations[port] = 1;
+    end else begin
+      port_destinations[port] = 16'(1) << $urandom_range(NUM_PORTS - 1, 0);
+    end
+    port_error_at[port] = chance(error_percent) ? $urandom_range(port_cells[port] - 1, 0) : -1;
+  endfunction
+
+  function automatic void reset_surroundings();
+    next_frame_id = 0;
+    for (int port = 0; port < NUM_PORTS; port++) new_frame(port);
+    slot_busy   = 0;
+    slot_port   = 0;
+    round_robin = 0;
+    frame_table.delete();
+    replicator_fifo[0].delete();
+    replicator_fifo[1].delete();
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_list[queue].delete();
+      queue_cells[queue] = 0;
+      head_stall[queue] = 0;
+      previous_keys[queue] = 0;
+    end
+    free_cells = NUM_CELLS;
+    entries_in_queues = 0;
+    release_pipe.delete();
+    last_release_due = 0;
+    pushout_enable = pushout_enable_start;
+    response_next = 0;
+    stable_cycles = 0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      class_limit[class_index] = $urandom_range(limit_max, limit_min);
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      reserve[queue] = (queue % NUM_CLASSES == PROTECTED) ? protected_reserve : 0;
+    end
+    // Frames already queued at the start, admitted outside any reserve
+    while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
+      int queue = $urandom_range(NUM_QUEUES - 1, 0);
+      int cells = $urandom_range(frame_cells_max, 1);
+      if (queue % NUM_CLASSES == PROTECTED) queue--;
+      if (cells > free_cells) cells = free_cells;
+      frame_table[next_frame_id] = '{
+          cells: cells,
+          planned: 1,
+          released: 0,
+          charge_target: 0,
+          charge_cells: 0
+      };
+      queue_list[queue].push_back('{id: next_frame_id, cells: cells, multicast: 0});
+      queue_cells[queue] += cells;
+      entries_in_queues++;
+      free_cells -= cells;
+      next_frame_id = (next_frame_id + 1) % NUM_CELLS;
+    end
+    model.reset();
+  endfunction
+
+  function automatic void release_copy(int id);
+    frame_table[id].released++;
+    if (frame_table[id].released == frame_table[id].planned) begin
+      int due = cycle + $urandom_range(4, 2);
+      if (due < last_release_due) due = last_release_due;
+      last_release_due = due;
+      release_pipe.push_back('{due: due, id: id});
+    end
+  endfunction
+
+  // DRIVE THE INPUTS OF ONE CYCLE
+  bit append_now;
+  copy_t append_copy;
+  int append_queue_now;
+  bit release_now;
+  bit release_protected_now;
+  bit free_now;
+  int free_id_now;
+
+  function automatic void drive();
+    // write slot
+    if (!slot_busy && !quiet) begin
+      for (int offset = 0; offset < NUM_PORTS; offset++) begin
+        int port = (round_robin + offset) % NUM_PORTS;
+        if (!slot_busy && chance(load_percent)) begin
+          slot_busy   = 1;
+          slot_port   = port;
+          round_robin = (port + 1) % NUM_PORTS;
+        end
+      end
+    end
+    ingress_admission_valid_s1 = slot_busy;
+    ingress_admission_cell_s1 = '0;
+    ingress_admission_cell_s1.port = port_id_t'(slot_port);
+    ingress_admission_cell_s1.first = (port_sent[slot_port] == 0);
+    ingress_admission_cell_s1.last = (port_sent[slot_port] == port_cells[slot_port] - 1);
+    ingress_admission_cell_s1.error = (port_sent[slot_port] == port_error_at[slot_port]);
+    ingress_admission_cell_s1.class_id = class_id_t'(port_class[slot_port]);
+    ingress_admission_cell_s1.destinations = port_map_t'(port_destinations[slot_port]);
+    ingress_admission_cell_s1.fill = 7'd64;
+    ingress_admission_fire_s1 = 1'b0;
+
+    // appends
+    append_now = 0;
+    release_now = 0;
+    append_fifo = replicator_fifo[1].size() > 0 ? 1 : 0;
+    if (!quiet && replicator_fifo[append_fifo].size() > 0 && chance(append_percent)) begin
+      completed_t head = replicator_fifo[append_fifo][0];
+      int destination = 0;
+      while (!head.copies[destination]) destination++;
+      append_now = 1;
+      append_queue_now = destination * NUM_CLASSES + head.class_index;
+      append_copy = '{id: head.id, cells: head.cells, multicast: ones(head.copies) > 1};
+      head.copies[destination] = 0;
+      replicator_fifo[append_fifo][0] = head;
+      if (head.copies == 0) begin
+        release_now = 1;
+        release_protected_now = (append_fifo == 1);
+      end
+      if (entries_in_queues >= entry_pool) fail("append with no free entry");
+    end
+    replicator_queue_append_valid = append_now;
+    replicator_queue_append_queue = queue_id_t'(append_now ? append_queue_now : 0);
+    replicator_queue_append_frame = '0;
+    if (append_now) begin
+      replicator_queue_append_frame.frame = cell_id_t'(append_copy.id);
+      replicator_queue_append_frame.cells = frame_cells_t'(append_copy.cells);
+      replicator_queue_append_frame.bytes = frame_bytes_t'(append_copy.cells * 64 - 1);
+      replicator_queue_append_frame.multicast = append_copy.multicast;
+    end
+    replicator_admission_release_valid = release_now;
+    replicator_admission_release_protected = release_now && release_protected_now;
+
+    // dequeue by the egress, seen only through the queue state
+    dequeue_queue = -1;
+    if (dequeue_meets_pushout && admission_queue_pushout_valid && chance(60)) begin
+      int queue = int'(admission_queue_pushout_queue);
+      if (queue_list[queue].size() > 0 && !head_stall[queue]) dequeue_queue = queue;
+    end
+    if (dequeue_queue < 0 && !quiet && chance(drain_percent)) begin
+      int start = $urandom_range(NUM_QUEUES - 1, 0);
+      for (int offset = 0; offset < NUM_QUEUES; offset++) begin
+        int queue = (start + offset) % NUM_QUEUES;
+        if (dequeue_queue < 0 && queue_list[queue].size() > 0 && !head_stall[queue]) begin
+          dequeue_queue = queue;
+        end
+      end
+    end
+
+    // free records
+    free_now = release_pipe.size() > 0 && release_pipe[0].due <= cycle;
+    queue_admission_free_valid = free_now;
+    queue_admission_free_record = '0;
+    if (free_now) begin
+      frame_entry_t entry;
+      free_id_now = release_pipe[0].id;
+      entry = frame_table[free_id_now];
+      queue_admission_free_record.cells = frame_cells_t'(entry.cells);
+      queue_admission_free_record.planned = copies_t'(entry.planned);
+      queue_admission_free_record.charge.target = queue_id_t'(entry.charge_target);
+      queue_admission_free_record.charge.cells = frame_cells_t'(entry.charge_cells);
+    end
+
+    // pushout port
+    queue_admission_pushout_ready  = !quiet && chance(pushout_ready_percent);
+    queue_admission_response_valid = response_next;
+    queue_admission_response_done  = response_next && response_next_done;
+    queue_admission_response_queue = queue_id_t'(response_next ? response_next_queue : 0);
+    queue_admission_response_frame = '0;
+    if (response_next && response_next_done) begin
+      queue_admission_response_frame.frame = cell_id_t'(response_next_copy.id);
+      queue_admission_response_frame.cells = frame_cells_t'(response_next_copy.cells);
+      queue_admission_response_frame.multicast = response_next_copy.multicast;
+    end
+
+    // configuration, sometimes on a queue that changes in the same cycle
+    if (!quiet && chance(reserve_write_percent)) begin
+      int queue = $urandom_range(NUM_QUEUES - 1, 0);
+      if (reserve_meets_update && append_now) begin
+        queue = append_queue_now;
+        same_cycle_rewrites++;
+      end else if (reserve_meets_update && dequeue_queue >= 0) begin
+        queue = dequeue_queue;
+        same_cycle_rewrites++;
+      end
+      reserve[queue] = $urandom_range(reserve_max, 0);
+    end
+    if (chance(enable_toggle_percent)) pushout_enable = !pushout_enable;
+    if (limit_every > 0 && cycle % limit_every == limit_every - 1) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        class_limit[class_index] = $urandom_range(limit_max, limit_min);
+      end
+    end
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      csr_class_limit[class_index] = count_t'(class_limit[class_index]);
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      csr_reserve[queue] = count_t'(reserve[queue]);
+    end
+    csr_pushout_enable = pushout_enable;
+
+    // registered state of the other units
+    buffer_free_cells  = count_t'(free_cells);
+    queue_free_entries = count_t'(entry_pool - entries_in_queues);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_frames[queue] = count_t'(queue_list[queue].size());
+      queue_length[queue] = count_t'(queue_cells[queue]);
+      queue_head[queue] = '0;
+      queue_head_valid[queue] = queue_list[queue].size() > 0 && !head_stall[queue];
+      if (queue_list[queue].size() > 0) begin
+        queue_head[queue].frame.frame = cell_id_t'(queue_list[queue][0].id);
+        queue_head[queue].frame.cells = frame_cells_t'(queue_list[queue][0].cells);
+        queue_head[queue].frame.multicast = queue_list[queue][0].multicast;
+      end
+    end
+  endfunction
+
+  // MODEL INPUTS
+  function automatic void load_model();
+    model.slot_valid = ingress_admission_valid_s1;
+    model.slot_first = ingress_admission_cell_s1.first;
+    model.slot_last = ingress_admission_cell_s1.last;
+    model.slot_error = ingress_admission_cell_s1.error;
+    model.slot_port = int'(ingress_admission_cell_s1.port);
+    model.slot_class = int'(ingress_admission_cell_s1.class_id);
+    model.slot_destinations = ingress_admission_cell_s1.destinations;
+    model.fire = 0;
+    model.free_cells = free_cells;
+    model.queue_free_entries = entry_pool - entries_in_queues;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      model.frames[queue] = queue_list[queue].size();
+      model.length[queue] = queue_cells[queue];
+      model.head_valid[queue] = queue_head_valid[queue];
+      model.head_cells[queue] = queue_list[queue].size() > 0 ? queue_list[queue][0].cells : 0;
+      model.head_multicast[queue] = queue_list[queue].size() > 0 && queue_list[queue][0].multicast;
+      model.reserve[queue] = reserve[queue];
+    end
+    model.append_valid = append_now;
+    model.append_queue = append_queue_now;
+    model.append_cells = append_copy.cells;
+    model.replicator_release_valid = release_now;
+    model.replicator_release_protected = release_now && release_protected_now;
+    model.free_valid = free_now;
+    if (free_now) begin
+      model.free_record_cells   = frame_table[free_id_now].cells;
+      model.free_record_planned = frame_table[free_id_now].planned;
+      model.free_charge_target  = frame_table[free_id_now].charge_target;
+      model.free_charge_cells   = frame_table[free_id_now].charge_cells;
+    end
+    model.pushout_ready = queue_admission_pushout_ready;
+    model.response_valid = response_next;
+    model.response_done = response_next && response_next_done;
+    model.response_multicast = response_next_copy.multicast;
+    model.response_queue = response_next_queue;
+    model.response_cells = response_next_copy.cells;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      model.class_limit[class_index] = class_limit[class_index];
+    end
+    model.pushout_enable = pushout_enable;
+  endfunction
+
+  function automatic void compare(string what, int actual, int expected);
+    if (actual != expected) begin
+      mismatches++;
+      $display("cycle %0d: %s is %0d, model expects %0d", cycle, what, actual, expected);
+      if (mismatches >= 5) fail($sformatf("%s mismatch at cycle %0d", what, cycle));
+    end
+  endfunction
+
+  // CHECK ONE CYCLE
+  bit written_now;
+  bit dropped_now;
+  bit pushout_now;
+  bit pushout_done_now;
+  charge_t charge_now;
+  bit [15:0] copies_now;
+
+  task automatic check();
+    load_model();
+    model.evaluate();
+    compare("write", int'(admission_ingress_write_s1),
+            int'(ingress_admission_valid_s1 && model.expect_write));
+    compare("drop", int'(admission_ingress_drop_s1),
+            int'(ingress_admission_valid_s1 && !model.expect_write));
+    if (ingress_admission_valid_s1 && model.expect_write) begin
+      compare("copies", int'(admission_ingress_copies_s1), int'(model.expect_copies));
+      if (ingress_admission_cell_s1.last) begin
+        compare("charge queue", int'(admission_ingress_charge_s1.target),
+                model.expect_charge_queue);
+        compare("charge cells", int'(admission_ingress_charge_s1.cells), model.expect_charge_cells);
+      end
+    end
+    compare("held cells", int'(admission_csr_held_cells), model.expect_held_cells);
+    compare("held entries", int'(admission_csr_held_entries), model.expect_held_entries);
+    compare("max queue", int'(admission_csr_max_queue), model.expect_max_queue);
+    compare("max key", int'(admission_csr_max_key), model.expect_max_key);
+    compare("pushout valid", int'(admission_queue_pushout_valid), int'(model.expect_pushout_valid));
+    if (model.expect_pushout_valid) begin
+      compare("pushout queue", int'(admission_queue_pushout_queue), model.expect_pushout_queue);
+    end
+
+    // the slot fires on a drop, or on a write with a cell id
+    ingress_admission_fire_s1 = ingress_admission_valid_s1 && (admission_ingress_drop_s1 ||
+        (admission_ingress_write_s1 && free_cells > 0 && chance(buffer_ready_percent)));
+    #1;
+    model.fire = ingress_admission_fire_s1;
+    model.evaluate_statistics();
+    compare("drop valid", int'(admission_csr_drop_valid), int'(model.expect_drop_valid));
+    if (model.expect_drop_valid) begin
+      compare("drop copies", int'(admission_csr_drop_copies), int'(model.expect_drop_copies));
+      compare("drop class", int'(admission_csr_drop_class), model.expect_drop_class);
+    end
+    written_now = ingress_admission_fire_s1 && admission_ingress_write_s1;
+    dropped_now = ingress_admission_fire_s1 && admission_ingress_drop_s1;
+    charge_now = admission_ingress_charge_s1;
+    copies_now = admission_ingress_copies_s1;
+
+    // the queue manager checks a pushout against the queue as it is now
+    pushout_now = admission_queue_pushout_valid && queue_admission_pushout_ready;
+    pushout_done_now = 0;
+    if (pushout_now) begin
+      int queue = int'(admission_queue_pushout_queue);
+      pushout_done_now = queue_list[queue].size() > 0 && queue != dequeue_queue &&
+          queue % NUM_CLASSES != PROTECTED &&
+          queue_cells[queue] - queue_list[queue][0].cells >= reserve[queue];
+    end
+
+    // staleness window seen from outside
+    begin
+      bit changed = 0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (model.key[queue] != previous_keys[queue]) changed = 1;
+        previous_keys[queue] = model.key[queue];
+      end
+      stable_cycles = changed ? 0 : stable_cycles + 1;
+      if (stable_cycles >= NUM_QUEUES) stable_checks++;
+    end
+  endtask
+
+  // APPLY THE EDGE
+  function automatic void update();
+    int port = slot_port;
+    model.advance();
+
+    if (written_now) begin
+      free_cells--;
+      port_sent[port]++;
+      if (ingress_admission_cell_s1.last) begin
+        completed_t done;
+        frame_table[port_id[port]] = '{
+            cells: port_cells[port],
+            planned: ones(copies_now),
+            released: 0,
+            charge_target: int'(charge_now.target),
+            charge_cells: int'(charge_now.cells)
+        };
+        done = '{
+            id: port_id[port],
+            cells: port_cells[port],
+            class_index: port_class[port],
+            copies: copies_now
+        };
+        replicator_fifo[(port_class[port]==PROTECTED)?1 : 0].push_back(done);
+        new_frame(port);
+      end
+      slot_busy = 0;
+    end else if (dropped_now) begin
+      free_cells += port_sent[port];
+      new_frame(port);
+      slot_busy = 0;
+    end
+
+    if (free_now) begin
+      free_cells += frame_table[free_id_now].cells;
+      frame_table.delete(free_id_now);
+      void'(release_pipe.pop_front());
+    end
+
+    // removals before the append, so a queue emptied in this cycle takes the new copy
+    for (int queue = 0; queue < NUM_QUEUES; queue++) head_stall[queue] = 0;
+    if (dequeue_queue >= 0) begin
+      copy_t gone = queue_list[dequeue_queue].pop_front();
+      queue_cells[dequeue_queue] -= gone.cells;
+      entries_in_queues--;
+      head_stall[dequeue_queue] = chance(head_stall_percent);
+      release_copy(gone.id);
+    end
+    response_next = pushout_now;
+    response_next_done = pushout_done_now;
+    response_next_queue = int'(admission_queue_pushout_queue);
+    if (pushout_done_now) begin
+      int queue = int'(admission_queue_pushout_queue);
+      response_next_copy = queue_list[queue].pop_front();
+      queue_cells[queue] -= response_next_copy.cells;
+      entries_in_queues--;
+      head_stall[queue] = chance(head_stall_percent);
+      release_copy(response_next_copy.id);
+    end
+    if (append_now) begin
+      queue_list[append_queue_now].push_back(append_copy);
+      queue_cells[append_queue_now] += append_copy.cells;
+      entries_in_queues++;
+    end
+    if (release_now) void'(replicator_fifo[append_fifo].pop_front());
+  endfunction
+
+  // COVERAGE GOALS OF EACH TEST
+  task automatic finish();
+    string kind = test_name.substr(0, test_name.len() - BUILD.len() - 2);
+    string missing = "";
+    $display("%s: refused limit %0d entries %0d fifo %0d, tail %0d, shared %0d, charged %0d,",
+             test_name, model.count_refused_limit, model.count_refused_entries,
+             model.count_refused_fifo, model.count_tail_refused, model.count_first_refused_shared,
+             model.count_charged_cells);
+    $display("  exhausted %0d, cut %0d, issued %0d, done %0d, cancelled %0d, retired %0d,",
+             model.count_reserve_exhausted, model.count_cut, model.count_issued, model.count_done,
+             model.count_cancelled, model.count_retired);
+    $display("  max by append %0d removal %0d runner %0d scan %0d, runner changes %0d,",
+             model.count_max_by_append, model.count_max_by_removal, model.count_max_by_runner,
+             model.count_max_by_scan, model.count_runner_changes);
+    $display("  rewrites %0d, stable checks %0d", same_cycle_rewrites, stable_checks);
+    case (kind)
+      "refusal": begin
+        if (model.count_refused_limit == 0) missing = "limit refusal";
+        if (model.count_refused_entries == 0) missing = "entry refusal";
+        if (model.count_refused_fifo == 0) missing = "fifo refusal";
+      end
+      "reserve": begin
+        if (model.count_charged_cells == 0) missing = "charged cell";
+        if (model.count_reserve_exhausted == 0) missing = "reserve used up in a frame";
+      end
+      "write_rule": begin
+        if (model.count_first_refused_shared == 0) missing = "first cell refused";
+        if (model.count_cut == 0) missing = "frame cut";
+      end
+      "tail_drop", "tail_drop_reserve": begin
+        if (model.count_tail_refused == 0) missing = "tail-drop refusal";
+        if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+      end
+      "pushout": begin
+        if (model.count_issued == 0) missing = "pushout";
+        if (model.count_done == 0) missing = "done response";
+        if (model.count_cancelled == 0) missing = "cancelled response";
+        if (model.count_retired == 0) missing = "retired promise";
+      end
+      "max": begin
+        if (stable_checks == 0) missing = "stable window";
+        if (!EXACT_VICTIM) begin
+          if (model.count_max_by_append == 0) missing = "append compare";
+          if (model.count_max_by_runner == 0) missing = "runner-up compare";
+          if (model.count_max_by_scan == 0) missing = "scan compare";
+          if (model.count_runner_changes == 0) missing = "runner-up change";
+        end
+      end
+      "reserve_rewrite": begin
+        if (same_cycle_rewrites == 0) missing = "same-cycle reserve write";
+      end
+      default: ;
+    endcase
+    if (missing != "") fail({"not reached: ", missing});
+    $display("RESULT %s PASS", test_name);
+    $finish;
+  endtask
+
+  // MAIN LOOP
+  initial begin
+    string build;
+    if (!$value$plusargs("build=%s", build) || build != BUILD) begin
+      // another build is under test
+    end else begin
+      if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+      test_name = {test_name, "_", BUILD};
+      model = new();
+      configure();
+      void'($value$plusargs("cycles=%d", test_cycles));
+      reset_surroundings();
+      drive();
+      repeat (3) begin
+        #CLOCK_HALF clk = 1'b1;
+        #CLOCK_HALF clk = 1'b0;
+      end
+      rst_n = 1'b1;
+      for (cycle = 0; cycle < test_cycles; cycle++) begin
+        quiet = quiet_every > 0 && (cycle % quiet_every) >= quiet_every - quiet_length;
+        drive();
+        #CLOCK_HALF;
+        check();
+        #(CLOCK_HALF - 1) clk = 1'b1;
+        update();
+        if (cycle == reset_at) begin
+          #1 rst_n = 1'b0;
+          reset_surroundings();
+          #1 rst_n = 1'b1;
+        end
+        #CLOCK_HALF clk = 1'b0;
+      end
+      if (mismatches != 0) fail("model mismatch");
+      finish();
+    end
+  end
+
+  // WATCHDOG
+  initial begin
+    string build;
+    if ($value$plusargs("build=%s", build) && build == BUILD) begin
+      #(2 * CLOCK_HALF * 400000);
+      $display("RESULT %s FAIL watchdog", test_name);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

@@ -1,0 +1,563 @@
+// Cycle model of the admission engine: write-slot rules, pools, pushout trigger and Max.
+class mlw_admission_model #(
+    int NUM_PORTS = 16,
+    int NUM_CLASSES = 8,
+    int NUM_CELLS = 4096,
+    bit EXACT_VICTIM = 1'b0
+);
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int PROTECTED = NUM_CLASSES - 1;
+  localparam int HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
+  localparam int HEADROOM_ENTRIES = 2 * NUM_PORTS;
+  localparam int FRAME_CELLS = 32;
+  localparam int FIFO_DEPTH = 16;
+  localparam int PROMISE_DEPTH = 16;
+  localparam int REMOVAL_ALLOWANCE = 4;
+  localparam int COUNT_MAX = 8191;
+
+  // INPUTS OF THE CYCLE
+  bit slot_valid;
+  bit slot_first;
+  bit slot_last;
+  bit slot_error;
+  int slot_port;
+  int slot_class;
+  bit [15:0] slot_destinations;
+  bit fire;
+  int free_cells;
+  int queue_free_entries;
+  int frames[NUM_QUEUES];
+  int length[NUM_QUEUES];
+  int head_cells[NUM_QUEUES];
+  bit head_multicast[NUM_QUEUES];
+  bit head_valid[NUM_QUEUES];
+  bit append_valid;
+  int append_queue;
+  int append_cells;
+  bit replicator_release_valid;
+  bit replicator_release_protected;
+  bit free_valid;
+  int free_record_cells;
+  int free_record_planned;
+  int free_charge_target;
+  int free_charge_cells;
+  bit pushout_ready;
+  bit response_valid;
+  bit response_done;
+  bit response_multicast;
+  int response_queue;
+  int response_cells;
+  int class_limit[NUM_CLASSES];
+  int reserve[NUM_QUEUES];
+  bit pushout_enable;
+
+  // EXPECTED OUTPUTS
+  bit expect_write;
+  bit [15:0] expect_copies;
+  int expect_charge_queue;
+  int expect_charge_cells;
+  bit expect_drop_valid;
+  int expect_drop_class;
+  bit [15:0] expect_drop_copies;
+  int expect_held_cells;
+  int expect_held_entries;
+  int expect_max_queue;
+  int expect_max_key;
+  bit expect_pushout_valid;
+  int expect_pushout_queue;
+
+  // STATE
+  bit frame_active[NUM_PORTS];
+  bit frame_in_reserve[NUM_PORTS];
+  int frame_class[NUM_PORTS];
+  bit [15:0] frame_copies[NUM_PORTS];
+  int frame_charge_queue[NUM_PORTS];
+  int frame_charged[NUM_PORTS];
+  int frame_written[NUM_PORTS];
+  int pending[NUM_QUEUES];
+  int pending_frames[NUM_QUEUES];
+  int used[NUM_QUEUES];
+  int total_pending_frames;
+  int fifo_slots[2];
+  int held_cells_history[2];
+  int held_entries_history[2];
+  int cells_returned_history[2];
+  int entries_returned_history[2];
+  bit request_valid;
+  int request_queue;
+  bit awaiting;
+  int awaiting_estimate;
+  int promised;
+  int promises[$];
+  int max_queue;
+  int runner_queue;
+  int scan_queue;
+  bit append_seen;
+  int append_seen_queue;
+  int key_history1[NUM_QUEUES];
+  int key_history2[NUM_QUEUES];
+
+  // VALUES OF THE CYCLE
+  int key[NUM_QUEUES];
+  int shared_free;
+  int shared_entries;
+  int free_entries;
+  bit [15:0] accepted;
+  bit [15:0] refused;
+  bit in_reserve_first;
+  int charge_first;
+  bit charge_now;
+  bit want;
+  int estimate;
+  int next_max;
+  int next_runner;
+
+  // COVERAGE
+  int cycle_refused_limit;
+  int cycle_refused_fifo;
+  int cycle_refused_entries;
+  bit cycle_tail_refused;
+  bit cycle_first_refused_shared;
+  bit cycle_reserve_exhausted;
+  bit cycle_cut;
+  int cycle_max_cause;
+  bit cycle_runner_change;
+  int count_refused_limit;
+  int count_refused_entries;
+  int count_refused_fifo;
+  int count_tail_refused;
+  int count_first_refused_shared;
+  int count_charged_cells;
+  int count_reserve_exhausted;
+  int count_cut;
+  int count_issued;
+  int count_done;
+  int count_cancelled;
+  int count_retired;
+  int count_max_by_append;
+  int count_max_by_removal;
+  int count_max_by_runner;
+  int count_max_by_scan;
+  int count_runner_changes;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (frame_active[port]) begin
+      frame_active[port] = 0;
+      frame_in_reserve[port] = 0;
+      frame_class[port] = 0;
+      frame_copies[port] = '0;
+      frame_charge_queue[port] = 0;
+      frame_charged[port] = 0;
+      frame_written[port] = 0;
+    end
+    foreach (pending[queue]) begin
+      pending[queue] = 0;
+      pending_frames[queue] = 0;
+      used[queue] = 0;
+      key_history1[queue] = 0;
+      key_history2[queue] = 0;
+    end
+    total_pending_frames = 0;
+    fifo_slots = '{0, 0};
+    held_cells_history = '{0, 0};
+    held_entries_history = '{0, 0};
+    cells_returned_history = '{0, 0};
+    entries_returned_history = '{0, 0};
+    request_valid = 0;
+    request_queue = 0;
+    awaiting = 0;
+    awaiting_estimate = 0;
+    promised = 0;
+    promises.delete();
+    max_queue = 0;
+    runner_queue = 0;
+    scan_queue = 0;
+    append_seen = 0;
+    append_seen_queue = 0;
+  endfunction
+
+  function int queue_of(int port, int class_index);
+    return port * NUM_CLASSES + class_index;
+  endfunction
+
+  function int ones(bit [15:0] mask);
+    int total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) total += mask[port];
+    return total;
+  endfunction
+
+  function int positive(int value);
+    return (value > 0) ? value : 0;
+  endfunction
+
+  function int saturate(int value);
+    return (value > COUNT_MAX) ? COUNT_MAX : value;
+  endfunction
+
+  // KEYS, POOLS AND MAX
+  function void evaluate_pools();
+    int held_cells_bound;
+    int held_entries_bound;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      key[queue] = 0;
+      if (queue % NUM_CLASSES != PROTECTED && head_valid[queue] &&
+          length[queue] - reserve[queue] >= head_cells[queue]) begin
+        key[queue] = length[queue] - reserve[queue];
+      end
+    end
+    held_cells_bound = held_cells_history[1] + cells_returned_history[0] +
+        cells_returned_history[1];
+    held_entries_bound = held_entries_history[1] + entries_returned_history[0] +
+        entries_returned_history[1] + REMOVAL_ALLOWANCE;
+    free_entries = positive(queue_free_entries - total_pending_frames);
+    shared_free = positive(free_cells - held_cells_bound);
+    shared_entries = positive(free_entries - held_entries_bound);
+    expect_held_cells = saturate(held_cells_history[1]);
+    expect_held_entries = saturate(held_entries_history[1]);
+
+    if (EXACT_VICTIM) begin
+      int best = 0;
+      for (int queue = 1; queue < NUM_QUEUES; queue++) begin
+        if (key_history2[queue] > key_history2[best]) best = queue;
+      end
+      expect_max_queue = best;
+    end else begin
+      expect_max_queue = max_queue;
+    end
+    expect_max_key = key[expect_max_queue];
+  endfunction
+
+  // Max, runner-up and scan of the quasi-longest queue
+  function void evaluate_tracker();
+    int slot_queue[5];
+    bit slot_ok[5];
+    int winner;
+    int order[5] = '{1, 0, 2, 3, 4};
+    slot_queue = '{max_queue, runner_queue, scan_queue, append_seen_queue, response_queue};
+    slot_ok = '{1, 1, 1, append_seen, response_valid && response_done};
+    winner = 0;
+    for (int slot = 1; slot < 5; slot++) begin
+      if (slot_ok[slot] && key[slot_queue[slot]] > key[slot_queue[winner]]) winner = slot;
+    end
+    next_max = slot_queue[winner];
+    cycle_max_cause = (next_max != max_queue) ? winner : 0;
+    next_runner = runner_queue;
+    begin
+      int best = -1;
+      foreach (order[position]) begin
+        int slot = order[position];
+        if (slot_ok[slot] && slot_queue[slot] != next_max) begin
+          if (best < 0 || key[slot_queue[slot]] > key[slot_queue[best]]) best = slot;
+        end
+      end
+      if (best >= 0) next_runner = slot_queue[best];
+    end
+    cycle_runner_change = next_runner != runner_queue;
+  endfunction
+
+  // PUSHOUT TRIGGER
+  function void evaluate_pushout();
+    bit issue;
+    int view;
+    expect_pushout_valid = request_valid && pushout_enable;
+    expect_pushout_queue = request_queue;
+    issue = expect_pushout_valid && pushout_ready;
+    if (!head_valid[request_queue]) estimate = FRAME_CELLS;
+    else if (head_multicast[request_queue]) estimate = 0;
+    else estimate = head_cells[request_queue];
+    view = promised + (issue ? estimate : 0);
+    want = pushout_enable && key[expect_max_queue] > 0 &&
+        (shared_free + view <= HEADROOM_CELLS ||
+         shared_entries + (issue ? 1 : 0) <= HEADROOM_ENTRIES) &&
+        promises.size() + 2 <= PROMISE_DEPTH;
+  endfunction
+
+  // WRITE SLOT
+  function void evaluate_slot();
+    int cls = slot_class;
+    bit fifo_room;
+    bit [15:0] candidate;
+    bit [15:0] outside;
+    bit [15:0] reserved_entry;
+    int rank_all;
+    int rank_outside;
+    int port = slot_port;
+
+    cycle_refused_limit = 0;
+    cycle_refused_fifo = 0;
+    cycle_refused_entries = 0;
+    cycle_tail_refused = 0;
+    cycle_first_refused_shared = 0;
+    cycle_reserve_exhausted = 0;
+    cycle_cut = 0;
+    fifo_room = fifo_slots[(cls==PROTECTED)?1 : 0] < FIFO_DEPTH;
+    candidate = '0;
+    reserved_entry = '0;
+    for (int destination = 0; destination < NUM_PORTS; destination++) begin
+      int queue = queue_of(destination, cls);
+      if (slot_destinations[destination]) begin
+        if (length[queue] + pending[queue] >= class_limit[cls]) begin
+          cycle_refused_limit++;
+        end else if (!fifo_room) begin
+          cycle_refused_fifo++;
+        end else begin
+          candidate[destination] = 1;
+        end
+      end
+      reserved_entry[destination] = frames[queue] + pending_frames[queue] < reserve[queue];
+    end
+    outside = candidate & ~reserved_entry;
+    accepted = '0;
+    rank_all = 0;
+    rank_outside = 0;
+    for (int destination = 0; destination < NUM_PORTS; destination++) begin
+      if (candidate[destination]) begin
+        if (rank_all < free_entries &&
+            (reserved_entry[destination] || rank_outside < shared_entries)) begin
+          accepted[destination] = 1;
+        end else begin
+          cycle_refused_entries++;
+        end
+      end
+      rank_all += candidate[destination];
+      rank_outside += outside[destination];
+    end
+    refused = slot_destinations & ~accepted;
+    refused &= 16'((1 << NUM_PORTS) - 1);
+
+    in_reserve_first = accepted != 0;
+    charge_first = 0;
+    for (int destination = NUM_PORTS - 1; destination >= 0; destination--) begin
+      if (accepted[destination]) begin
+        int queue = queue_of(destination, cls);
+        if (used[queue] >= reserve[queue]) in_reserve_first = 0;
+        charge_first = queue;
+      end
+    end
+
+    expect_write = 0;
+    charge_now   = 0;
+    if (slot_error) begin
+      expect_write = 0;
+    end else if (slot_first) begin
+      if (accepted == 0) begin
+        expect_write = 0;
+      end else if (in_reserve_first) begin
+        expect_write = free_cells > 0;
+        charge_now   = expect_write;
+      end else if (shared_free > 0) begin
+        if (pushout_enable) begin
+          expect_write = shared_free > HEADROOM_CELLS || key[expect_max_queue] > 0;
+        end else begin
+          int need = FRAME_CELLS;
+          for (int other = 0; other < NUM_PORTS; other++) begin
+            if (frame_active[other] && !(frame_in_reserve[other] &&
+                reserve[frame_charge_queue[other]] - used[frame_charge_queue[other]] >= FRAME_CELLS))
+            begin
+              need += FRAME_CELLS - frame_written[other];
+            end
+          end
+          expect_write = shared_free >= need;
+          cycle_tail_refused = !expect_write;
+        end
+      end
+      cycle_first_refused_shared = !expect_write && accepted != 0;
+    end else if (frame_active[port]) begin
+      if (frame_in_reserve[port] && used[frame_charge_queue[port]] <
+          reserve[frame_charge_queue[port]] && free_cells > 0) begin
+        expect_write = 1;
+        charge_now   = 1;
+      end else begin
+        expect_write = shared_free > 0;
+        cycle_reserve_exhausted = frame_in_reserve[port];
+      end
+      cycle_cut = !expect_write;
+    end
+
+    expect_copies = slot_first ? accepted : frame_copies[port];
+    expect_charge_queue = slot_first ? charge_first : frame_charge_queue[port];
+    expect_charge_cells = (slot_first ? 0 : frame_charged[port]) + charge_now;
+  endfunction
+
+  function void evaluate();
+    evaluate_pools();
+    if (!EXACT_VICTIM) evaluate_tracker();
+    evaluate_pushout();
+    evaluate_slot();
+  endfunction
+
+  // Statistics depend on the fire of the slot
+  function void evaluate_statistics();
+    int port = slot_port;
+    expect_drop_valid  = 0;
+    expect_drop_copies = '0;
+    expect_drop_class  = slot_first ? slot_class : frame_class[port];
+    if (slot_valid && fire && !slot_error) begin
+      bit [15:0] requested = slot_destinations;
+      requested &= 16'((1 << NUM_PORTS) - 1);
+      if (!expect_write && slot_first) begin
+        expect_drop_valid  = requested != 0;
+        expect_drop_copies = requested;
+      end else if (!expect_write && frame_active[port]) begin
+        expect_drop_valid  = 1;
+        expect_drop_copies = frame_copies[port];
+      end else if (expect_write && slot_first) begin
+        expect_drop_valid  = refused != 0;
+        expect_drop_copies = refused;
+      end
+    end
+  endfunction
+
+  // CLOCK EDGE
+  function void advance();
+    int port = slot_port;
+    bit written = slot_valid && fire && expect_write;
+    bit released = slot_valid && fire && !expect_write && frame_active[port];
+    bit [15:0] copies = slot_first ? accepted : frame_copies[port];
+    int cls = slot_first ? slot_class : frame_class[port];
+    int cells_returned = 0;
+    int entries_returned = 0;
+    int held_cells_now = 0;
+    int held_entries_now = 0;
+    bit issue = expect_pushout_valid && pushout_ready;
+
+    // coverage of the cycle
+    if (slot_valid && fire && !slot_error) begin
+      if (slot_first) begin
+        count_refused_limit += cycle_refused_limit;
+        count_refused_fifo += cycle_refused_fifo;
+        count_refused_entries += cycle_refused_entries;
+        count_tail_refused += cycle_tail_refused;
+        count_first_refused_shared += cycle_first_refused_shared;
+      end else begin
+        count_reserve_exhausted += cycle_reserve_exhausted && expect_write;
+        count_cut += cycle_cut;
+      end
+    end
+    if (!EXACT_VICTIM) begin
+      case (cycle_max_cause)
+        0: ;
+        1: count_max_by_runner++;
+        2: count_max_by_scan++;
+        3: count_max_by_append++;
+        default: count_max_by_removal++;
+      endcase
+      count_runner_changes += cycle_runner_change;
+    end
+
+    // held history is taken before the edge
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      held_cells_now += positive(reserve[queue] - used[queue]);
+      held_entries_now += positive(reserve[queue] - frames[queue] - pending_frames[queue]);
+    end
+    held_cells_history[1]   = held_cells_history[0];
+    held_cells_history[0]   = held_cells_now;
+    held_entries_history[1] = held_entries_history[0];
+    held_entries_history[0] = held_entries_now;
+
+    // slot
+    if (written) begin
+      for (int destination = 0; destination < NUM_PORTS; destination++) begin
+        if (copies[destination]) begin
+          pending[queue_of(destination, cls)]++;
+          if (slot_first) pending_frames[queue_of(destination, cls)]++;
+        end
+      end
+      if (charge_now) begin
+        used[expect_charge_queue]++;
+        count_charged_cells++;
+      end
+      if (slot_first) begin
+        total_pending_frames += ones(accepted);
+        fifo_slots[(cls==PROTECTED)?1 : 0]++;
+        frame_in_reserve[port] = in_reserve_first;
+        frame_class[port] = cls;
+        frame_copies[port] = accepted;
+        frame_charge_queue[port] = charge_first;
+        frame_written[port] = 0;
+      end
+      frame_active[port]  = !slot_last;
+      frame_charged[port] = expect_charge_cells;
+      frame_written[port]++;
+    end
+    if (released) begin
+      for (int destination = 0; destination < NUM_PORTS; destination++) begin
+        if (copies[destination]) begin
+          pending[queue_of(destination, cls)] -= frame_written[port];
+          pending_frames[queue_of(destination, cls)]--;
+        end
+      end
+      used[frame_charge_queue[port]] -= frame_charged[port];
+      total_pending_frames -= ones(copies);
+      fifo_slots[(cls==PROTECTED)?1 : 0]--;
+      cells_returned += frame_charged[port];
+      entries_returned += ones(copies);
+      frame_active[port] = 0;
+    end
+
+    // appends, slot returns and freed frames
+    if (append_valid) begin
+      pending[append_queue] -= append_cells;
+      pending_frames[append_queue]--;
+      total_pending_frames--;
+    end
+    if (replicator_release_valid) fifo_slots[replicator_release_protected?1 : 0]--;
+    if (free_valid) begin
+      used[free_charge_target] -= free_charge_cells;
+      cells_returned += free_charge_cells;
+    end
+    cells_returned_history[1]   = cells_returned_history[0];
+    cells_returned_history[0]   = cells_returned;
+    entries_returned_history[1] = entries_returned_history[0];
+    entries_returned_history[0] = entries_returned;
+
+    // pushout promises
+    begin
+      int change = 0;
+      bit unicast_done = response_valid && response_done && !response_multicast;
+      bit free_unicast = free_valid && free_record_planned == 1;
+      bit bypass = unicast_done && free_unicast && promises.size() == 0 &&
+          free_record_cells == response_cells;
+      bit pop = free_unicast && promises.size() > 0 && promises[0] == free_record_cells;
+      if (issue) begin
+        change += estimate;
+        count_issued++;
+      end
+      if (response_valid && awaiting) change -= awaiting_estimate;
+      if (response_valid && response_done) count_done++;
+      if (response_valid && !response_done) count_cancelled++;
+      if (pop) begin
+        change -= promises[0];
+        void'(promises.pop_front());
+        count_retired++;
+      end
+      if (unicast_done && !bypass) begin
+        change += response_cells;
+        promises.push_back(response_cells);
+      end
+      if (bypass) count_retired++;
+      promised += change;
+      awaiting = issue;
+      if (issue) awaiting_estimate = estimate;
+    end
+    request_valid = want;
+    request_queue = expect_max_queue;
+
+    // victim selection
+    if (EXACT_VICTIM) begin
+      key_history2 = key_history1;
+      key_history1 = key;
+    end else begin
+      max_queue = next_max;
+      runner_queue = next_runner;
+      scan_queue = (scan_queue + 1) % NUM_QUEUES;
+      append_seen = append_valid;
+      append_seen_queue = append_queue;
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,162 @@
+// Pushout requests on Max while the pools are short, and the cells promised by them.
+module mlw_pushout_engine
+  import mlw_pkg::*;
+#(
+    parameter int unsigned NUM_QUEUES = 128,
+    parameter int unsigned HEADROOM_CELLS = 32,
+    parameter int unsigned HEADROOM_ENTRIES = 32,
+    parameter int unsigned PROMISE_DEPTH = 16,
+    localparam int unsigned INDEX_W = $clog2(NUM_QUEUES),
+    localparam int unsigned PROMISE_COUNT_W = $clog2(PROMISE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // POOLS AND VICTIM
+    input logic pushout_enable,
+    input count_t shared_free_cells,
+    input count_t shared_entries,
+    input logic [INDEX_W-1:0] max_queue,
+    input logic max_key_positive,
+    input entry_desc_t [NUM_QUEUES-1:0] queue_head,
+    input logic [NUM_QUEUES-1:0] queue_head_valid,
+
+    // REQUEST AND RESPONSE
+    input logic pushout_ready,
+    output logic pushout_valid,
+    output logic [INDEX_W-1:0] pushout_queue,
+    input logic response_valid,
+    input logic response_done,
+    input frame_desc_t response_frame,
+
+    // FREED FRAMES
+    input logic free_valid,
+    input frame_record_t free_record,
+
+    output count_t promised_cells,
+    output logic   pushout_issue
+);
+
+  logic request_valid_q;
+  logic [INDEX_W-1:0] request_queue_q;
+  frame_cells_t estimate;
+  frame_cells_t estimate_q;
+  logic awaiting_q;
+  count_t promised_view;
+  logic cells_short;
+  logic entries_short;
+  logic promise_room;
+  logic want;
+
+  logic response_unicast;
+  frame_cells_t response_cells;
+  logic free_unicast;
+  logic bypass;
+  logic promise_push;
+  logic promise_pop;
+  frame_cells_t promise_head;
+  logic promise_empty;
+  logic promise_full;
+  logic [PROMISE_COUNT_W-1:0] promise_count;
+
+  assign pushout_valid = request_valid_q && pushout_enable;
+  assign pushout_queue = request_queue_q;
+  assign pushout_issue = pushout_valid && pushout_ready;
+
+  // ESTIMATE AT ISSUE
+  // A head that is not valid is being refreshed after a removal, so a full frame is assumed
+  // until the response gives the real size.
+  always_comb begin
+    if (!queue_head_valid[request_queue_q]) begin
+      estimate = frame_cells_t'(MAX_FRAME_CELLS);
+    end else if (queue_head[request_queue_q].frame.multicast) begin
+      estimate = '0;
+    end else begin
+      estimate = queue_head[request_queue_q].frame.cells;
+    end
+  end
+
+  // TRIGGER
+  assign promised_view = promised_cells + (pushout_issue ? count_t'(estimate) : '0);
+  assign cells_short = ({1'b0, shared_free_cells} + {1'b0, promised_view}) <=
+      (COUNT_W + 1)'(HEADROOM_CELLS);
+  assign entries_short = ({1'b0, shared_entries} + (COUNT_W + 1)'(pushout_issue)) <=
+      (COUNT_W + 1)'(HEADROOM_ENTRIES);
+  assign promise_room = (PROMISE_COUNT_W + 1)'(promise_count) + (PROMISE_COUNT_W + 1)'(2) <=
+      (PROMISE_COUNT_W + 1)'(PROMISE_DEPTH);
+  assign want = pushout_enable && max_key_positive && (cells_short || entries_short) && promise_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+      request_queue_q <= '0;
+    end else begin
+      request_valid_q <= want;
+      request_queue_q <= max_queue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awaiting_q <= 1'b0;
+      estimate_q <= '0;
+    end else begin
+      awaiting_q <= pushout_issue;
+      if (pushout_issue) begin
+        estimate_q <= estimate;
+      end
+    end
+  end
+
+  // PROMISES IN FLIGHT
+  // Free records carry no frame id. A unicast record of the same size as the oldest promise
+  // retires it. Pushout releases leave the release pipeline in order, so no promise outlives
+  // its own record, but an egress release of the same size can retire one early.
+  assign response_unicast = response_valid && response_done && !response_frame.multicast;
+  assign response_cells = response_unicast ? response_frame.cells : '0;
+  assign free_unicast = free_valid && (free_record.planned == copies_t'(1));
+  assign bypass = response_unicast && free_unicast && promise_empty &&
+      (free_record.cells == response_frame.cells);
+  assign promise_push = response_unicast && !bypass;
+  assign promise_pop = free_unicast && !promise_empty && (promise_head == free_record.cells);
+
+  mlw_fifo #(
+      .WIDTH(FRAME_CELLS_W),
+      .DEPTH(PROMISE_DEPTH)
+  ) u_promise_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (promise_push),
+      .push_data(response_frame.cells),
+      .pop      (promise_pop),
+      .pop_data (promise_head),
+      .empty    (promise_empty),
+      .full     (promise_full),
+      .count    (promise_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promised_cells <= '0;
+    end else if (pushout_issue || response_valid || promise_pop) begin
+      promised_cells <= promised_cells
+          + (pushout_issue ? count_t'(estimate) : '0)
+          - ((response_valid && awaiting_q) ? count_t'(estimate_q) : '0)
+          + (promise_push ? count_t'(response_cells) : '0)
+          - (promise_pop ? count_t'(promise_head) : '0);
+    end
+  end
+
+  // Room is checked on the count, which leaves space for a response in flight
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_signals;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_signals = ^{
+          promise_full,
+          response_frame.frame,
+          response_frame.bytes,
+          free_record.tail,
+          free_record.charge
+      };
+
+endmodule
