@@ -111,9 +111,12 @@ beats. With such a sink, which takes no more than eight beats ahead of its drain
 from the first beat to tlast on every cycle in which tready is high, so the MAC never runs empty
 inside a frame. A sink with a deeper FIFO may take beats faster than that and can then see tvalid low
 inside a frame. From its first beat on, every frame is delivered at no less than 1 Gb/s, so such a
-sink does not run empty inside a frame either. Line rate on a port holds with the eight-beat FIFO:
-the time from a frame's tlast to the next frame's first beat is at most 24 cycles when the next
-frame is already queued, and eight beats of FIFO cover it.
+sink does not run empty inside a frame either. Line rate on a port holds with the eight-beat FIFO.
+When the next frame is already queued, the time from a frame's tlast to the next frame's first beat
+is about 9 cycles on a port that turns over alone and at most 24 cycles in most cases. When many
+ports turn over in the same cycle it grows by about two cycles for each port served first, because
+one dequeue and one read are made per cycle. Eight beats of FIFO and the preamble and inter-frame
+gap that the MAC sends after every frame cover 43 cycles.
 
 ``egress_pause[p]`` stops port p from choosing a new frame. It never cuts a frame in progress. A
 frame that the port had already chosen when pause rose is sent in full.
@@ -265,8 +268,12 @@ RESERVE write while len or used changes           both take effect; HELD_CELLS a
 CONTROL write clearing the pushout enable         no pushout is issued from the next cycle on; cells
                                                   already deciding see the new value
 several ports with a ready cell                   round robin, one past the last winner; order free
-several egress ports asking for a dequeue or read round robin, protected-class frames and the first
-                                                  two cells of a frame first; order free
+several egress ports asking for a dequeue        round robin, protected-class requests first; order
+                                                  free
+several egress ports asking for a cell read       round robin in three levels: refills of a started
+                                                  frame that has fallen close to its line-rate pace,
+                                                  then the first two cells of a frame, then the rest;
+                                                  order free
 ================================================= =====================================================
 
 APB

@@ -2,52 +2,270 @@
 module mlw_egress
   import mlw_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 16,
-  parameter int unsigned NUM_CLASSES = 8,
-  localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned NUM_CLASSES = 8,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // EGRESS STREAMS
-  output logic [NUM_PORTS-1:0] m_axis_tvalid,
-  input logic [NUM_PORTS-1:0] m_axis_tready,
-  output logic [NUM_PORTS-1:0][BEAT_BITS-1:0] m_axis_tdata,
-  output logic [NUM_PORTS-1:0][BEAT_BYTES-1:0] m_axis_tkeep,
-  output logic [NUM_PORTS-1:0] m_axis_tlast,
-  input logic [NUM_PORTS-1:0] egress_pause,
+    // EGRESS STREAMS
+    output logic [NUM_PORTS-1:0] m_axis_tvalid,
+    input logic [NUM_PORTS-1:0] m_axis_tready,
+    output logic [NUM_PORTS-1:0][BEAT_BITS-1:0] m_axis_tdata,
+    output logic [NUM_PORTS-1:0][BEAT_BYTES-1:0] m_axis_tkeep,
+    output logic [NUM_PORTS-1:0] m_axis_tlast,
+    input logic [NUM_PORTS-1:0] egress_pause,
 
-  // QUEUE STATE
-  input count_t [NUM_QUEUES-1:0] queue_frames,
-  input entry_desc_t [NUM_QUEUES-1:0] queue_head,
-  input logic [NUM_QUEUES-1:0] queue_head_valid,
+    // QUEUE STATE
+    input count_t [NUM_QUEUES-1:0] queue_frames,
+    input entry_desc_t [NUM_QUEUES-1:0] queue_head,
+    input logic [NUM_QUEUES-1:0] queue_head_valid,
 
-  // DEQUEUE
-  output logic egress_queue_dequeue_valid,
-  output queue_id_t egress_queue_dequeue_queue,
-  output entry_id_t egress_queue_dequeue_entry,
-  input logic queue_egress_response_valid,
-  input logic queue_egress_response_done,
-  input queue_id_t queue_egress_response_queue,
-  input frame_desc_t queue_egress_response_frame,
+    // DEQUEUE
+    output logic egress_queue_dequeue_valid,
+    output queue_id_t egress_queue_dequeue_queue,
+    output entry_id_t egress_queue_dequeue_entry,
+    input logic queue_egress_response_valid,
+    input logic queue_egress_response_done,
+    input queue_id_t queue_egress_response_queue,
+    input frame_desc_t queue_egress_response_frame,
 
-  // CELL READ
-  output logic egress_buffer_read_valid,
-  output cell_id_t egress_buffer_read_cell,
-  input cell_data_t buffer_egress_data,
-  input cell_id_t buffer_egress_link,
-  input logic buffer_egress_avoid_valid,
-  input bank_id_t buffer_egress_avoid_bank,
+    // CELL READ
+    output logic egress_buffer_read_valid,
+    output cell_id_t egress_buffer_read_cell,
+    input cell_data_t buffer_egress_data,
+    input cell_id_t buffer_egress_link,
+    input logic buffer_egress_avoid_valid,
+    input bank_id_t buffer_egress_avoid_bank,
 
-  // RELEASE
-  output logic egress_queue_release_valid,
-  output cell_id_t egress_queue_release_frame,
+    // RELEASE
+    output logic egress_queue_release_valid,
+    output cell_id_t egress_queue_release_frame,
 
-  // CONFIGURATION
-  input quantum_t [NUM_CLASSES-1:0] csr_quantum,
+    // CONFIGURATION
+    input quantum_t [NUM_CLASSES-1:0] csr_quantum,
 
-  // STATISTICS
-  output logic [NUM_PORTS-1:0] egress_csr_frame
+    // STATISTICS
+    output logic [NUM_PORTS-1:0] egress_csr_frame
 );
+
+  localparam int unsigned PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned PREFETCH_CELLS = 2;
+  localparam int unsigned PREFETCH_W = 2;
+
+  // A late refill must win within its lead of LATE_MARGIN beats (4.1 cycles each at line rate),
+  // which has to cover one turn of the round robin over the ports and the four-cycle read path.
+  localparam int unsigned LATE_MARGIN = (NUM_PORTS + 5) / 4 + 1;
+
+  typedef logic [PORT_INDEX_W-1:0] port_index_t;
+
+  // PORT SIDE
+  logic [NUM_PORTS-1:0] port_dequeue_request;
+  logic [NUM_PORTS-1:0] port_dequeue_urgent;
+  queue_id_t [NUM_PORTS-1:0] port_dequeue_queue;
+  entry_id_t [NUM_PORTS-1:0] port_dequeue_entry;
+  logic [NUM_PORTS-1:0] port_read_ready;
+  logic [NUM_PORTS-1:0] port_read_urgent;
+  logic [NUM_PORTS-1:0] port_read_late;
+  cell_id_t [NUM_PORTS-1:0] port_read_cell;
+  logic [NUM_PORTS-1:0] port_read_last;
+  cell_id_t [NUM_PORTS-1:0] port_read_frame;
+  logic [NUM_PORTS-1:0][PREFETCH_W-1:0] port_prefetch_cells;
+  logic [NUM_PORTS-1:0] port_return_valid;
+
+  // DEQUEUE ARBITER
+  logic dequeue_grant_valid;
+  logic [NUM_PORTS-1:0] dequeue_grant;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_index_t dequeue_grant_index;  // the granted port's own request carries its queue
+  /* verilator lint_on UNUSEDSIGNAL */
+  queue_id_t dequeue_queue_next;
+  entry_id_t dequeue_entry_next;
+
+  // READ-SLOT ARBITER
+  logic [NUM_PORTS-1:0] read_request;
+  logic [NUM_PORTS-1:0] read_late;
+  logic [NUM_PORTS-1:0] read_urgent;
+  logic read_grant_valid;
+  logic [NUM_PORTS-1:0] read_grant;
+  port_index_t read_grant_index;
+  cell_id_t read_cell_next;
+  logic read_last_next;
+  cell_id_t read_frame_next;
+  port_index_t read_port;
+  logic return_valid;
+  port_index_t return_port;
+
+  // PORTS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign port_return_valid[p] = return_valid && (return_port == port_index_t'(p));
+
+    mlw_egress_port #(
+        .NUM_CLASSES(NUM_CLASSES),
+        .PORT_INDEX (p),
+        .LATE_MARGIN(LATE_MARGIN)
+    ) u_port (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .queue_frames    (queue_frames[p*NUM_CLASSES+:NUM_CLASSES]),
+        .queue_head      (queue_head[p*NUM_CLASSES+:NUM_CLASSES]),
+        .queue_head_valid(queue_head_valid[p*NUM_CLASSES+:NUM_CLASSES]),
+        .csr_quantum     (csr_quantum),
+        .egress_pause    (egress_pause[p]),
+        .dequeue_request (port_dequeue_request[p]),
+        .dequeue_urgent  (port_dequeue_urgent[p]),
+        .dequeue_queue   (port_dequeue_queue[p]),
+        .dequeue_entry   (port_dequeue_entry[p]),
+        .dequeue_grant   (dequeue_grant[p]),
+        .response_valid  (queue_egress_response_valid),
+        .response_done   (queue_egress_response_done),
+        .response_queue  (queue_egress_response_queue),
+        .response_frame  (queue_egress_response_frame),
+        .read_ready      (port_read_ready[p]),
+        .read_urgent     (port_read_urgent[p]),
+        .read_late       (port_read_late[p]),
+        .read_cell       (port_read_cell[p]),
+        .read_last       (port_read_last[p]),
+        .read_frame      (port_read_frame[p]),
+        .prefetch_cells  (port_prefetch_cells[p]),
+        .read_grant      (read_grant[p]),
+        .return_valid    (port_return_valid[p]),
+        .return_data     (buffer_egress_data),
+        .return_link     (buffer_egress_link),
+        .m_axis_tvalid   (m_axis_tvalid[p]),
+        .m_axis_tready   (m_axis_tready[p]),
+        .m_axis_tdata    (m_axis_tdata[p]),
+        .m_axis_tkeep    (m_axis_tkeep[p]),
+        .m_axis_tlast    (m_axis_tlast[p]),
+        .frame_sent      (egress_csr_frame[p])
+    );
+  end
+
+  // DEQUEUE ARBITER
+  // Protected-class choices are urgent. The grant is always taken, so the pointer moves every time.
+  mlw_rr_arbiter #(
+      .WIDTH(NUM_PORTS)
+  ) u_dequeue_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (port_dequeue_request),
+      .urgent     (port_dequeue_urgent),
+      .advance    (1'b1),
+      .grant_valid(dequeue_grant_valid),
+      .grant      (dequeue_grant),
+      .grant_index(dequeue_grant_index)
+  );
+
+  always_comb begin
+    dequeue_queue_next = '0;
+    dequeue_entry_next = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (dequeue_grant[p]) begin
+        dequeue_queue_next = dequeue_queue_next | port_dequeue_queue[p];
+        dequeue_entry_next = dequeue_entry_next | port_dequeue_entry[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_queue_dequeue_valid <= 1'b0;
+    end else begin
+      egress_queue_dequeue_valid <= dequeue_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_queue_dequeue_queue <= '0;
+      egress_queue_dequeue_entry <= '0;
+    end else if (dequeue_grant_valid) begin
+      egress_queue_dequeue_queue <= dequeue_queue_next;
+      egress_queue_dequeue_entry <= dequeue_entry_next;
+    end
+  end
+
+  // READ-SLOT ARBITER
+  // The decision for cycle N is made in cycle N-1. A port whose next cell sits in the bank that
+  // the writer must have this cycle drops out of the decision. Three levels share one pointer:
+  // late refills, then the first two cells of a frame, then every other refill.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      read_request[p] = port_read_ready[p]
+          && (port_prefetch_cells[p] < PREFETCH_W'(PREFETCH_CELLS))
+          && !(buffer_egress_avoid_valid
+               && (cell_bank(port_read_cell[p]) == buffer_egress_avoid_bank));
+    end
+  end
+
+  assign read_late   = read_request & port_read_late;
+  assign read_urgent = (read_late != '0) ? port_read_late : port_read_urgent;
+
+  mlw_rr_arbiter #(
+      .WIDTH(NUM_PORTS)
+  ) u_read_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (read_request),
+      .urgent     (read_urgent),
+      .advance    (1'b1),
+      .grant_valid(read_grant_valid),
+      .grant      (read_grant),
+      .grant_index(read_grant_index)
+  );
+
+  always_comb begin
+    read_cell_next  = '0;
+    read_last_next  = 1'b0;
+    read_frame_next = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (read_grant[p]) begin
+        read_cell_next  = read_cell_next | port_read_cell[p];
+        read_last_next  = read_last_next | port_read_last[p];
+        read_frame_next = read_frame_next | port_read_frame[p];
+      end
+    end
+  end
+
+  // CELL READ AND RELEASE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_buffer_read_valid   <= 1'b0;
+      egress_queue_release_valid <= 1'b0;
+    end else begin
+      egress_buffer_read_valid   <= read_grant_valid;
+      egress_queue_release_valid <= read_grant_valid && read_last_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_buffer_read_cell <= '0;
+      egress_queue_release_frame <= '0;
+      read_port <= '0;
+    end else if (read_grant_valid) begin
+      egress_buffer_read_cell <= read_cell_next;
+      egress_queue_release_frame <= read_frame_next;
+      read_port <= read_grant_index;
+    end
+  end
+
+  // DATA RETURN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid <= 1'b0;
+    end else begin
+      return_valid <= egress_buffer_read_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_port <= '0;
+    end else if (egress_buffer_read_valid) begin
+      return_port <= read_port;
+    end
+  end
 
 endmodule

@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/mlw_pkg.sv
+rtl/mlw_rr_arbiter.sv
+-f rtl/mlw_egress.f
+dv/checkers/mlw_egress_checker.sv
+dv/unit/egress/mlw_egress_tb_pkg.sv
+dv/unit/egress/mlw_egress_queue_model.sv
+dv/unit/egress/mlw_egress_buffer_model.sv
+dv/unit/egress/mlw_egress_env.sv
+dv/unit/egress/mlw_egress_tb.sv
+--top-module mlw_egress_tb

@@ -1,0 +1,847 @@
+// Egress unit environment: DUT, behavioral queue manager and cell buffer, sinks and scoreboard.
+module mlw_egress_env
+  import mlw_pkg::*;
+  import mlw_egress_tb_pkg::*;
+#(
+    parameter  int unsigned NUM_PORTS   = 16,
+    parameter  int unsigned NUM_CLASSES = 8,
+    localparam int unsigned NUM_QUEUES  = NUM_PORTS * NUM_CLASSES
+) (
+    input  logic clk,
+    output logic done,
+    output logic failed
+);
+
+  localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
+  localparam int unsigned DRR_CLASSES = NUM_CLASSES - 1;
+  localparam int unsigned WARMUP_CYCLES = 5000;
+
+  // DUT SIGNALS
+  logic rst_n;
+  logic [NUM_PORTS-1:0] m_axis_tvalid;
+  logic [NUM_PORTS-1:0] m_axis_tready;
+  logic [NUM_PORTS-1:0][BEAT_BITS-1:0] m_axis_tdata;
+  logic [NUM_PORTS-1:0][BEAT_BYTES-1:0] m_axis_tkeep;
+  logic [NUM_PORTS-1:0] m_axis_tlast;
+  logic [NUM_PORTS-1:0] egress_pause;
+  count_t [NUM_QUEUES-1:0] queue_frames;
+  entry_desc_t [NUM_QUEUES-1:0] queue_head;
+  logic [NUM_QUEUES-1:0] queue_head_valid;
+  logic egress_queue_dequeue_valid;
+  queue_id_t egress_queue_dequeue_queue;
+  entry_id_t egress_queue_dequeue_entry;
+  logic queue_egress_response_valid;
+  logic queue_egress_response_done;
+  queue_id_t queue_egress_response_queue;
+  frame_desc_t queue_egress_response_frame;
+  logic egress_buffer_read_valid;
+  cell_id_t egress_buffer_read_cell;
+  cell_data_t buffer_egress_data;
+  cell_id_t buffer_egress_link;
+  logic buffer_egress_avoid_valid;
+  bank_id_t buffer_egress_avoid_bank;
+  logic egress_queue_release_valid;
+  cell_id_t egress_queue_release_frame;
+  quantum_t [NUM_CLASSES-1:0] csr_quantum;
+  logic [NUM_PORTS-1:0] egress_csr_frame;
+
+  // MODEL LINKS
+  logic append_valid;
+  queue_id_t append_queue;
+  frame_desc_t append_frame;
+  logic pushout_valid;
+  queue_id_t pushout_queue;
+  frame_desc_t pushout_frame;
+  int free_cells;
+  logic choice_valid = 1'b0;
+  queue_id_t choice_queue = '0;
+
+  // SCENARIO
+  scenario_t scenario;
+  string test_name;
+  int pushout_percent;
+  int bubble_percent;
+  int cancel_percent;
+  int avoid_percent;
+  bit generating = 1'b0;
+  bit draining = 1'b0;
+  longint cycle = 0;
+  string failure = "";
+
+  // GENERATOR STATE
+  copy_t pending[$];
+  int pending_per_queue[NUM_QUEUES];
+  int unsigned next_uid = 1;
+  longint protected_arrival[longint];
+
+  // SCOREBOARD STATE
+  expected_t expected_port[NUM_PORTS][$];
+  expected_t current[NUM_PORTS];
+  bit in_frame[NUM_PORTS];
+  bit first_seen[NUM_PORTS];
+  int unsigned beat_count[NUM_PORTS];
+  longint last_tlast[NUM_PORTS];
+  longint gap_start[NUM_PORTS];
+  longint choice_cycle[NUM_PORTS];
+  int unsigned last_uid[NUM_QUEUES];
+  logic [NUM_PORTS-1:0] pause_previous = '0;
+  logic [NUM_PORTS-1:0] protected_eligible_previous = '0;
+  longint share_bytes[NUM_QUEUES];
+  bit backlog_lost[NUM_PORTS];
+
+  // MAC SINKS
+  bit mac_fifo[NUM_PORTS][$];
+  int mac_credit[NUM_PORTS];
+  bit mac_in_frame[NUM_PORTS];
+  bit mac_gap_due[NUM_PORTS];
+
+  // COUNTS AND MEASUREMENTS
+  longint appended_copies = 0;
+  longint received_copies = 0;
+  longint pushed_copies = 0;
+  longint cancelled = 0;
+  longint dequeued = 0;
+  longint underruns = 0;
+  longint choice_latency_max = 0;
+  longint choice_latency_sum = 0;
+  longint choice_latency_count = 0;
+  longint gap_max = 0;
+  longint gap_sum = 0;
+  longint gap_count = 0;
+  longint protected_latency_max = 0;
+  longint protected_latency_count = 0;
+  longint sent_bytes[NUM_PORTS];
+  longint sent_frames[NUM_PORTS];
+  int resets_applied = 0;
+
+  function automatic void fail(string message);
+    if (!failed) begin
+      failure = $sformatf("%0dx%0d: %s", NUM_PORTS, NUM_CLASSES, message);
+    end
+    failed = 1'b1;
+    $display("[%0t] env %0dx%0d cycle %0d: %s", $time, NUM_PORTS, NUM_CLASSES, cycle, message);
+  endfunction
+
+  function automatic int unsigned queue_port(int unsigned q);
+    return q / NUM_CLASSES;
+  endfunction
+
+  function automatic int unsigned queue_class(int unsigned q);
+    return q % NUM_CLASSES;
+  endfunction
+
+  function automatic int unsigned queue_of(int unsigned port, int unsigned class_index);
+    return port * NUM_CLASSES + class_index;
+  endfunction
+
+  // DUT AND MODELS
+  mlw_egress #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .m_axis_tvalid              (m_axis_tvalid),
+      .m_axis_tready              (m_axis_tready),
+      .m_axis_tdata               (m_axis_tdata),
+      .m_axis_tkeep               (m_axis_tkeep),
+      .m_axis_tlast               (m_axis_tlast),
+      .egress_pause               (egress_pause),
+      .queue_frames               (queue_frames),
+      .queue_head                 (queue_head),
+      .queue_head_valid           (queue_head_valid),
+      .egress_queue_dequeue_valid (egress_queue_dequeue_valid),
+      .egress_queue_dequeue_queue (egress_queue_dequeue_queue),
+      .egress_queue_dequeue_entry (egress_queue_dequeue_entry),
+      .queue_egress_response_valid(queue_egress_response_valid),
+      .queue_egress_response_done (queue_egress_response_done),
+      .queue_egress_response_queue(queue_egress_response_queue),
+      .queue_egress_response_frame(queue_egress_response_frame),
+      .egress_buffer_read_valid   (egress_buffer_read_valid),
+      .egress_buffer_read_cell    (egress_buffer_read_cell),
+      .buffer_egress_data         (buffer_egress_data),
+      .buffer_egress_link         (buffer_egress_link),
+      .buffer_egress_avoid_valid  (buffer_egress_avoid_valid),
+      .buffer_egress_avoid_bank   (buffer_egress_avoid_bank),
+      .egress_queue_release_valid (egress_queue_release_valid),
+      .egress_queue_release_frame (egress_queue_release_frame),
+      .csr_quantum                (csr_quantum),
+      .egress_csr_frame           (egress_csr_frame)
+  );
+
+  mlw_egress_queue_model #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pushout_percent (pushout_percent),
+      .bubble_percent  (bubble_percent),
+      .cancel_percent  (cancel_percent),
+      .choice_valid    (choice_valid),
+      .choice_queue    (choice_queue),
+      .append_valid    (append_valid),
+      .append_queue    (append_queue),
+      .append_frame    (append_frame),
+      .dequeue_valid   (egress_queue_dequeue_valid),
+      .dequeue_queue   (egress_queue_dequeue_queue),
+      .dequeue_entry   (egress_queue_dequeue_entry),
+      .response_valid  (queue_egress_response_valid),
+      .response_done   (queue_egress_response_done),
+      .response_queue  (queue_egress_response_queue),
+      .response_frame  (queue_egress_response_frame),
+      .pushout_valid   (pushout_valid),
+      .pushout_queue   (pushout_queue),
+      .pushout_frame   (pushout_frame),
+      .queue_frames    (queue_frames),
+      .queue_head      (queue_head),
+      .queue_head_valid(queue_head_valid)
+  );
+
+  mlw_egress_buffer_model u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .avoid_percent(avoid_percent),
+      .read_valid   (egress_buffer_read_valid),
+      .read_cell    (egress_buffer_read_cell),
+      .data         (buffer_egress_data),
+      .link         (buffer_egress_link),
+      .avoid_valid  (buffer_egress_avoid_valid),
+      .avoid_bank   (buffer_egress_avoid_bank),
+      .release_valid(egress_queue_release_valid),
+      .release_frame(egress_queue_release_frame),
+      .pushout_valid(pushout_valid),
+      .pushout_frame(pushout_frame),
+      .free_cells   (free_cells)
+  );
+
+  // CHOICE SNOOP
+  // The dequeue grant is combinational inside the DUT, so it is captured at the falling edge,
+  // where it has settled, and the queue model acts on it at the next rising edge.
+  always @(negedge clk) begin
+    choice_valid = u_dut.dequeue_grant_valid;
+    choice_queue = u_dut.dequeue_queue_next;
+  end
+
+  // CYCLE COUNT
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // RESET OF THE TESTBENCH SIDE
+  // The MAC client logic and the models are reset with the block, so every frame in flight is
+  // forgotten.
+  function automatic void forget_traffic();
+    pending.delete();
+    protected_arrival.delete();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      pending_per_queue[q] = 0;
+      last_uid[q] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      expected_port[p].delete();
+      in_frame[p] = 1'b0;
+      first_seen[p] = 1'b0;
+      beat_count[p] = 0;
+      last_tlast[p] = -1;
+      gap_start[p] = -1;
+      choice_cycle[p] = -1;
+      mac_fifo[p].delete();
+      mac_credit[p]   = 0;
+      mac_in_frame[p] = 1'b0;
+      mac_gap_due[p]  = 1'b0;
+    end
+    appended_copies = 0;
+    received_copies = 0;
+    pushed_copies   = 0;
+  endfunction
+
+  // FRAME GENERATOR
+  function automatic int unsigned draw_bytes();
+    int unsigned pick;
+    if (scenario.fixed_bytes != 0) begin
+      return scenario.fixed_bytes;
+    end
+    pick = $urandom_range(99);
+    if (pick < 25) begin
+      return scenario.min_bytes;
+    end else if (pick < 35) begin
+      return scenario.max_bytes;
+    end else if (pick < 45) begin
+      return $urandom_range(scenario.min_bytes + 63, scenario.min_bytes);
+    end
+    return $urandom_range(scenario.max_bytes, scenario.min_bytes);
+  endfunction
+
+  function automatic int queued(int unsigned q);
+    return int'(queue_frames[q]) + pending_per_queue[q];
+  endfunction
+
+  function automatic void make_frame();
+    int unsigned first_queue;
+    int unsigned class_index;
+    int unsigned bytes;
+    int unsigned uid;
+    int frame;
+    bit found;
+    bit protected_rate;
+    int unsigned destinations[$];
+
+    found = 1'b0;
+    protected_rate = 1'b0;
+
+    // PROTECTED FRAME AT A RATE
+    if (scenario.protected_per_mille > 0 && $urandom_range(
+            999
+        ) < scenario.protected_per_mille) begin
+      int unsigned port;
+      port = $urandom_range(NUM_PORTS - 1);
+      first_queue = queue_of(port, PROTECTED_CLASS);
+      if (queued(first_queue) == 0) begin
+        found = 1'b1;
+        protected_rate = 1'b1;
+      end
+    end
+
+    // BACKLOG
+    if (!found) begin
+      int unsigned start;
+      start = $urandom_range(NUM_QUEUES - 1);
+      for (int unsigned offset = 0; offset < NUM_QUEUES; offset++) begin
+        int unsigned q;
+        int target;
+        q = (start + offset) % NUM_QUEUES;
+        target = (queue_class(q) == PROTECTED_CLASS) ? 0 : scenario.backlog;
+        if (queued(q) < target) begin
+          first_queue = q;
+          found = 1'b1;
+          break;
+        end
+      end
+    end
+    if (!found) begin
+      return;
+    end
+
+    class_index = queue_class(first_queue);
+    destinations.push_back(queue_port(first_queue));
+    if (!protected_rate && scenario.multicast_percent > 0 && $urandom_range(
+            99
+        ) < scenario.multicast_percent) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (p != queue_port(
+                first_queue
+            ) && $urandom_range(
+                1
+            ) == 1 && queued(
+                queue_of(p, class_index)
+            ) <= scenario.backlog) begin
+          destinations.push_back(p);
+        end
+      end
+    end
+
+    bytes = draw_bytes();
+    uid   = next_uid;
+    frame = u_buffer.allocate_frame(bytes, uid, destinations.size());
+    if (frame < 0) begin
+      return;
+    end
+    next_uid++;
+
+    foreach (destinations[i]) begin
+      copy_t item;
+      item.queue = queue_id_t'(queue_of(destinations[i], class_index));
+      item.frame.frame = cell_id_t'(frame);
+      item.frame.cells = frame_cells_t'((bytes + CELL_BYTES - 1) / CELL_BYTES);
+      item.frame.bytes = frame_bytes_t'(bytes);
+      item.frame.multicast = (destinations.size() > 1);
+      item.uid = uid;
+      pending.push_back(item);
+      pending_per_queue[item.queue]++;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_valid <= 1'b0;
+      append_queue <= '0;
+      append_frame <= '0;
+    end else begin
+      if (generating && pending.size() < 2) begin
+        make_frame();
+      end
+      append_valid <= 1'b0;
+      if (pending.size() != 0) begin
+        copy_t item;
+        int unsigned port;
+        item = pending.pop_front();
+        pending_per_queue[item.queue]--;
+        append_valid <= 1'b1;
+        append_queue <= item.queue;
+        append_frame <= item.frame;
+        appended_copies++;
+        port = queue_port(item.queue);
+        // The append lands at the next edge, so the queue shows it two cycles from now.
+        if (queue_class(item.queue) == PROTECTED_CLASS && queue_frames[item.queue] == 0) begin
+          protected_arrival[longint'(item.uid)*NUM_PORTS+port] = cycle + 2;
+        end
+      end
+    end
+  end
+
+  // PAUSE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_pause <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (draining) begin
+          egress_pause[p] <= 1'b0;
+        end else if (scenario.pause_per_mille > 0 && $urandom_range(
+                999
+            ) < scenario.pause_per_mille) begin
+          egress_pause[p] <= !egress_pause[p];
+        end
+      end
+    end
+  end
+
+  // SINKS
+  // The MAC model holds up to eight beats and drains one every 4.096 cycles, with the preamble
+  // and gap after each tlast. An empty FIFO while a frame is on the wire is an underrun.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axis_tready <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        case (scenario.sink_mode)
+          SINK_READY:  m_axis_tready[p] <= 1'b1;
+          SINK_RANDOM: m_axis_tready[p] <= ($urandom_range(99) < scenario.ready_percent);
+          default: begin
+            if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+              mac_fifo[p].push_back(m_axis_tlast[p]);
+            end
+            mac_credit[p] += MAC_CREDIT_PER_CYCLE;
+            if (mac_gap_due[p]) begin
+              if (mac_credit[p] >= int'(MAC_GAP_COST)) begin
+                mac_credit[p] -= MAC_GAP_COST;
+                mac_gap_due[p] = 1'b0;
+              end
+            end else if (mac_credit[p] >= int'(MAC_BEAT_COST)) begin
+              if (mac_fifo[p].size() != 0) begin
+                bit last;
+                last = mac_fifo[p].pop_front();
+                mac_credit[p] -= MAC_BEAT_COST;
+                mac_in_frame[p] = !last;
+                mac_gap_due[p]  = last;
+              end else begin
+                if (mac_in_frame[p]) begin
+                  underruns++;
+                  fail($sformatf("MAC underrun on port %0d", p));
+                end
+                mac_credit[p] = int'(MAC_BEAT_COST);
+              end
+            end
+            m_axis_tready[p] <= (mac_fifo[p].size() < int'(MAC_FIFO_BEATS));
+          end
+        endcase
+      end
+    end
+  end
+
+  // DEQUEUE MONITOR
+  always @(posedge clk) begin
+    if (rst_n && !failed) begin
+      if (egress_queue_dequeue_valid) begin
+        int unsigned q;
+        int unsigned p;
+        q = egress_queue_dequeue_queue;
+        p = queue_port(q);
+        if (q >= NUM_QUEUES) begin
+          fail($sformatf("dequeue of queue %0d that does not exist", q));
+        end else begin
+          if (pause_previous[p]) begin
+            fail($sformatf("port %0d chose a frame while paused", p));
+          end
+          if (queue_class(q) != PROTECTED_CLASS && protected_eligible_previous[p]) begin
+            fail($sformatf(
+                 "port %0d chose class %0d over an eligible protected frame", p, queue_class(q)));
+          end
+          choice_cycle[p] = cycle - 1;
+        end
+      end
+
+      if (queue_egress_response_valid) begin
+        int unsigned q;
+        int unsigned p;
+        q = queue_egress_response_queue;
+        p = queue_port(q);
+        if (queue_egress_response_done) begin
+          expected_t item;
+          item.uid = u_buffer.frame_uid[queue_egress_response_frame.frame];
+          item.bytes = queue_egress_response_frame.bytes;
+          item.queue = q;
+          item.choice_cycle = choice_cycle[p];
+          expected_port[p].push_back(item);
+          dequeued++;
+          if (cycle >= WARMUP_CYCLES && generating) begin
+            share_bytes[q] += item.bytes;
+          end
+        end else begin
+          cancelled++;
+        end
+      end
+
+      if (pushout_valid) begin
+        pushed_copies++;
+      end
+
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        int unsigned q;
+        q = queue_of(p, PROTECTED_CLASS);
+        protected_eligible_previous[p] = (queue_frames[q] != 0) && queue_head_valid[q];
+        if (scenario.check_shares && generating && cycle >= WARMUP_CYCLES) begin
+          for (int unsigned c = 0; c < DRR_CLASSES; c++) begin
+            if (queue_frames[queue_of(p, c)] == 0) begin
+              backlog_lost[p] = 1'b1;
+            end
+          end
+        end
+      end
+      pause_previous = egress_pause;
+    end
+  end
+
+  // STREAM MONITOR
+  always @(posedge clk) begin
+    if (rst_n && !failed) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        // NO GAP INSIDE A FRAME FOR AN EIGHT-BEAT SINK
+        if (scenario.sink_mode == SINK_MAC && in_frame[p] && m_axis_tready[p] && !m_axis_tvalid[p]) begin
+          fail($sformatf("port %0d tvalid low inside a frame while tready is high", p));
+        end
+
+        // FIRST BEAT
+        if (m_axis_tvalid[p] && !in_frame[p] && !first_seen[p]) begin
+          first_seen[p] = 1'b1;
+          if (expected_port[p].size() == 0) begin
+            fail($sformatf("port %0d shows a beat with no frame dequeued", p));
+            break;
+          end
+          current[p] = expected_port[p].pop_front();
+          beat_count[p] = 0;
+          if (current[p].choice_cycle >= 0) begin
+            longint latency;
+            latency = cycle - current[p].choice_cycle;
+            choice_latency_sum += latency;
+            choice_latency_count++;
+            if (latency > choice_latency_max) begin
+              choice_latency_max = latency;
+            end
+          end
+          if (gap_start[p] >= 0) begin
+            longint gap;
+            gap = cycle - gap_start[p];
+            gap_sum += gap;
+            gap_count++;
+            if (gap > gap_max) begin
+              gap_max = gap;
+            end
+            if (scenario.check_gap && gap > GAP_BOUND) begin
+              fail($sformatf("port %0d waited %0d cycles from tlast to the next first beat", p, gap
+                   ));
+            end
+            gap_start[p] = -1;
+          end
+          if (queue_class(current[p].queue) == PROTECTED_CLASS) begin
+            longint key;
+            key = longint'(current[p].uid) * NUM_PORTS + p;
+            if (protected_arrival.exists(key)) begin
+              longint start;
+              longint latency;
+              start = protected_arrival[key];
+              if (last_tlast[p] > start) begin
+                start = last_tlast[p];
+              end
+              latency = cycle - start;
+              protected_latency_count++;
+              if (latency > protected_latency_max) begin
+                protected_latency_max = latency;
+              end
+              if (scenario.check_protected && latency > PROTECTED_BOUND) begin
+                fail($sformatf("protected frame on port %0d took %0d cycles", p, latency));
+              end
+              protected_arrival.delete(key);
+            end
+          end
+        end
+
+        // ACCEPTED BEAT
+        if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+          int unsigned remaining;
+          logic [BEAT_BYTES-1:0] keep;
+          in_frame[p] = 1'b1;
+          remaining = current[p].bytes - beat_count[p] * BEAT_BYTES;
+          keep = (remaining >= BEAT_BYTES) ? '1 : BEAT_BYTES'((1 << remaining) - 1);
+          if (m_axis_tkeep[p] !== keep) begin
+            fail($sformatf(
+                 "port %0d frame %0d beat %0d tkeep %h, expected %h",
+                 p,
+                 current[p].uid,
+                 beat_count[p],
+                 m_axis_tkeep[p],
+                 keep
+                 ));
+          end
+          if (m_axis_tlast[p] !== (remaining <= BEAT_BYTES)) begin
+            fail($sformatf(
+                 "port %0d frame %0d beat %0d tlast %b with %0d bytes left",
+                 p,
+                 current[p].uid,
+                 beat_count[p],
+                 m_axis_tlast[p],
+                 remaining
+                 ));
+          end
+          for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+            if (keep[i] && m_axis_tdata[p][i*8+:8] !== payload_byte(
+                    current[p].uid, beat_count[p] * BEAT_BYTES + i
+                )) begin
+              fail($sformatf(
+                   "port %0d frame %0d byte %0d differs",
+                   p,
+                   current[p].uid,
+                   beat_count[p] * BEAT_BYTES + i
+                   ));
+              break;
+            end
+          end
+          sent_bytes[p] += $countones(m_axis_tkeep[p]);
+          if (m_axis_tlast[p]) begin
+            sent_frames[p]++;
+          end
+          beat_count[p]++;
+
+          if (m_axis_tlast[p]) begin
+            int unsigned q;
+            q = current[p].queue;
+            if (current[p].uid <= last_uid[q]) begin
+              fail($sformatf(
+                   "queue %0d sent frame %0d after frame %0d", q, current[p].uid, last_uid[q]));
+            end
+            last_uid[q] = current[p].uid;
+            received_copies++;
+            in_frame[p]   = 1'b0;
+            first_seen[p] = 1'b0;
+            last_tlast[p] = cycle;
+            gap_start[p]  = -1;
+            if (!egress_pause[p]) begin
+              for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+                if (queue_frames[queue_of(p, c)] != 0) begin
+                  gap_start[p] = cycle;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // QUANTA
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      csr_quantum[c] = scenario.spread_quanta ? quantum_t'(MAX_FRAME_BYTES * (1 + c % 4) + 512 * (c % 3))
+          : quantum_t'(MAX_FRAME_BYTES);
+    end
+  end
+
+  // SHARES
+  function automatic void check_shares();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      real rounds[$];
+      real least;
+      real most;
+      if (DRR_CLASSES < 2) begin
+        return;
+      end
+      if (backlog_lost[p]) begin
+        fail($sformatf("port %0d lost its lower-class backlog, so shares cannot be judged", p));
+        return;
+      end
+      for (int unsigned c = 0; c < DRR_CLASSES; c++) begin
+        rounds.push_back(real'(share_bytes[queue_of(p, c)]) / real'(csr_quantum[c]));
+      end
+      least = rounds[0];
+      most  = rounds[0];
+      foreach (rounds[c]) begin
+        if (rounds[c] < least) begin
+          least = rounds[c];
+        end
+        if (rounds[c] > most) begin
+          most = rounds[c];
+        end
+      end
+      if (most - least > SHARE_BOUND) begin
+        fail($sformatf("port %0d DRR shares differ by %0.2f rounds", p, most - least));
+      end
+      if (p == 0) begin
+        $display("env %0dx%0d port 0 DRR rounds per class (bytes / quantum):", NUM_PORTS,
+                 NUM_CLASSES);
+        foreach (rounds[c]) begin
+          $display("  class %0d quantum %0d bytes %0d rounds %0.2f", c, csr_quantum[c],
+                   share_bytes[queue_of(p, c)], rounds[c]);
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit all_idle();
+    if (pending.size() != 0) begin
+      return 1'b0;
+    end
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (queue_frames[q] != 0) begin
+        return 1'b0;
+      end
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (expected_port[p].size() != 0 || in_frame[p] || first_seen[p] || m_axis_tvalid[p]) begin
+        return 1'b0;
+      end
+    end
+    return !egress_queue_dequeue_valid && !queue_egress_response_valid && !egress_buffer_read_valid;
+  endfunction
+
+  // TEST SEQUENCE
+  initial begin
+    bit known;
+    int quiet;
+    longint reset_at[$];
+    done   = 1'b0;
+    failed = 1'b0;
+    rst_n  = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "egress_smoke";
+    end
+    scenario = scenario_for(test_name, known);
+    if (!known) begin
+      fail($sformatf("unknown test %s", test_name));
+    end
+    begin
+      int cycles;
+      if ($value$plusargs("cycles=%d", cycles)) begin
+        scenario.cycles = cycles;
+      end
+    end
+    pushout_percent = scenario.pushout_percent;
+    bubble_percent  = scenario.bubble_percent;
+    cancel_percent  = scenario.cancel_percent;
+    avoid_percent   = scenario.avoid_percent;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      share_bytes[q] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      sent_bytes[p]   = 0;
+      sent_frames[p]  = 0;
+      backlog_lost[p] = 1'b0;
+    end
+    for (int r = 0; r < scenario.resets; r++) begin
+      reset_at.push_back(longint'($urandom_range(scenario.cycles - 200, 200)));
+    end
+    forget_traffic();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    generating = 1'b1;
+
+    // TRAFFIC
+    for (int c = 0; c < scenario.cycles && !failed; c++) begin
+      @(negedge clk);
+      foreach (reset_at[r]) begin
+        if (reset_at[r] == c) begin
+          rst_n = 1'b0;
+          resets_applied++;
+          forget_traffic();
+          repeat (3) @(negedge clk);
+          forget_traffic();
+          rst_n = 1'b1;
+        end
+      end
+    end
+
+    // DRAIN
+    generating = 1'b0;
+    draining = 1'b1;
+    pushout_percent = 0;
+    cancel_percent = 0;
+    avoid_percent = 0;
+    quiet = 0;
+    while (!failed && quiet < 20) begin
+      @(negedge clk);
+      quiet = all_idle() ? quiet + 1 : 0;
+    end
+
+    // FINAL CHECKS
+    if (!failed) begin
+      if (u_queue.errors != 0) begin
+        fail(u_queue.first_error);
+      end else if (u_buffer.errors != 0) begin
+        fail(u_buffer.first_error);
+      end else if (free_cells != 4096) begin
+        fail($sformatf("%0d cells still held after the drain", 4096 - free_cells));
+      end else if (appended_copies != received_copies + pushed_copies) begin
+        fail($sformatf(
+             "%0d copies appended, %0d sent, %0d pushed out",
+             appended_copies,
+             received_copies,
+             pushed_copies
+             ));
+      end
+    end
+    if (!failed && scenario.check_shares) begin
+      check_shares();
+    end
+
+    $display(
+        "env %0dx%0d %s: %0d frames dequeued, %0d cancelled, %0d pushed out, %0d reads, %0d avoid cycles",
+        NUM_PORTS, NUM_CLASSES, test_name, dequeued, cancelled, pushed_copies, u_buffer.reads,
+        u_buffer.avoided_cycles);
+    if (choice_latency_count != 0) begin
+      $display("env %0dx%0d %s: choice to first beat max %0d mean %0.1f cycles over %0d frames",
+               NUM_PORTS, NUM_CLASSES, test_name, choice_latency_max,
+               real'(choice_latency_sum) / real'(choice_latency_count), choice_latency_count);
+    end
+    if (gap_count != 0) begin
+      $display(
+          "env %0dx%0d %s: tlast to next first beat (next frame queued) max %0d mean %0.1f cycles over %0d gaps",
+          NUM_PORTS, NUM_CLASSES, test_name, gap_max, real'(gap_sum) / real'(gap_count), gap_count);
+    end
+    if (protected_latency_count != 0) begin
+      $display(
+          "env %0dx%0d %s: protected class arrival (or tlast) to first beat max %0d cycles over %0d frames",
+          NUM_PORTS, NUM_CLASSES, test_name, protected_latency_max, protected_latency_count);
+    end
+    if (scenario.sink_mode == SINK_MAC) begin
+      longint total;
+      total = 0;
+      foreach (sent_bytes[p]) begin
+        total += sent_bytes[p] + 20 * sent_frames[p];
+      end
+      $display(
+          "env %0dx%0d %s: %0d MAC underruns, wire load with preamble and gap %0.3f of line rate",
+          NUM_PORTS, NUM_CLASSES, test_name, underruns,
+          real'(total) * 8.0 / (real'(cycle) * 15.625 * NUM_PORTS));
+    end
+    if (scenario.resets != 0) begin
+      $display("env %0dx%0d %s: %0d resets applied under traffic", NUM_PORTS, NUM_CLASSES,
+               test_name, resets_applied);
+      if (resets_applied != scenario.resets) begin
+        fail("not every planned reset was applied");
+      end
+    end
+    done = 1'b1;
+  end
+
+endmodule
