@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import signal
+import subprocess
+import sys
+import threading
+import time
+import zlib
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TEST_ROOTS = ("dv/unit", "dv/tb")
+KNOWN_FAILURES = "dv/known_failures.txt"
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wall",
+    "-Wno-fatal",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-O2",
+]
+
+
+def test_folders(root):
+    folders = []
+    for parent in TEST_ROOTS:
+        base = root / parent
+        if base.is_dir():
+            folders += sorted(p.relative_to(root).as_posix() for p in base.iterdir() if p.is_dir())
+    return folders
+
+
+def read_tests(root, folder):
+    path = root / folder / "tests.txt"
+    tests = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            tests.append((words[0], words[1:]))
+    return tests
+
+
+def read_known_failures(root):
+    known = {}
+    path = root / KNOWN_FAILURES
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split(maxsplit=2)
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) < 3:
+                sys.exit(f"{KNOWN_FAILURES}: needs '<folder> <test-name> <reason>': {line}")
+            known[(words[0].rstrip("/"), words[1])] = words[2]
+    return known
+
+
+def test_seed(folder, name):
+    return zlib.crc32(f"{folder} {name}".encode()) % 0x7FFFFFFF + 1
+
+
+def build(root, folder, build_dir, jobs, log_path):
+    """Build one test folder; return the simulator path, or None with the log holding the reason."""
+    model_dir = pathlib.Path(os.path.relpath(build_dir / folder, root))
+    (root / model_dir).mkdir(parents=True, exist_ok=True)
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
+               "-f", f"{folder}/files.f", "-Mdir", str(model_dir), "-o", "simulator"]
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+        except FileNotFoundError as error:
+            log.write(f"{error}\n")
+            return None
+    binary = root / model_dir / "simulator"
+    if result.returncode != 0 or not binary.exists():
+        return None
+    return binary
+
+
+def run_test(root, folder, binary, name, plusargs, timeout, log_path):
+    """Run one test; return (status, detail) with status PASS, FAIL or TIMEOUT."""
+    command = [str(binary), *plusargs, "+verilator+rand+reset+2",
+               f"+verilator+seed+{test_seed(folder, name)}"]
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "TIMEOUT", f"no end after {timeout} s"
+
+    results = [line.strip() for line in log_path.read_text(errors="replace").splitlines()
+               if line.startswith("RESULT ")]
+    if not results:
+        return "FAIL", f"exit code {code}, no RESULT line"
+    if results[-1] != f"RESULT {name} PASS":
+        return "FAIL", f"exit code {code}, {results[-1]}"
+    if code != 0:
+        return "FAIL", f"exit code {code}"
+    return "PASS", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--test", help="run only the tests of this name")
+    parser.add_argument("--dir", help="run only this test folder")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit per test in seconds")
+    parser.add_argument("--build", default="build")
+    args = parser.parse_args()
+
+    build_dir = ROOT / args.build
+    log_dir = build_dir / "logs"
+    known = read_known_failures(ROOT)
+
+    # SELECTION
+    folders = test_folders(ROOT)
+    if args.dir:
+        wanted = args.dir.rstrip("/")
+        folders = [f for f in folders if f == wanted or f.split("/", 1)[1] == wanted]
+    plan = {}
+    broken = []
+    for folder in folders:
+        missing = [n for n in ("files.f", "tests.txt") if not (ROOT / folder / n).exists()]
+        if missing:
+            broken.append((folder, f"missing {', '.join(missing)}"))
+            continue
+        tests = [t for t in read_tests(ROOT, folder) if not args.test or t[0] == args.test]
+        if tests:
+            plan[folder] = tests
+        elif not args.test:
+            broken.append((folder, "tests.txt lists no test"))
+    if not plan and not broken:
+        print("no test matches the selection")
+        print("0 passed, 0 failed")
+        return 1
+
+    # BUILD AND RUN
+    lock = threading.Lock()
+    outcomes = []
+
+    def report(folder, name, status, detail, seconds):
+        reason = known.get((folder, name))
+        if status == "PASS" and reason:
+            detail = "listed in known failures, remove it"
+        elif status != "PASS" and reason:
+            status, detail = "KNOWN", f"{detail}; known failure: {reason}"
+        with lock:
+            outcomes.append(status)
+            text = f"{status:8}{folder} {name} ({seconds:.1f} s)"
+            print(text + (f" {detail}" if detail else ""), flush=True)
+
+    def build_and_run(folder, tests, runner, build_jobs):
+        started = time.time()
+        binary = build(ROOT, folder, build_dir, build_jobs, log_dir / folder / "build.log")
+        if binary is None:
+            for name, _ in tests:
+                report(folder, name, "FAIL", f"build failed, see {args.build}/logs/{folder}/build.log",
+                       time.time() - started)
+            return []
+        return [runner.submit(run_one, folder, binary, name, plusargs) for name, plusargs in tests]
+
+    def run_one(folder, binary, name, plusargs):
+        started = time.time()
+        status, detail = run_test(ROOT, folder, binary, name, plusargs, args.timeout,
+                                  log_dir / folder / f"{name}.log")
+        report(folder, name, status, detail, time.time() - started)
+
+    for folder, reason in broken:
+        report(folder, "-", "FAIL", reason, 0.0)
+
+    jobs = max(1, args.jobs)
+    builders = max(1, min(len(plan), jobs))
+    build_jobs = max(1, 2 * jobs // builders)
+    with concurrent.futures.ThreadPoolExecutor(jobs) as runner, \
+            concurrent.futures.ThreadPoolExecutor(builders) as builder:
+        builds = [builder.submit(build_and_run, folder, tests, runner, build_jobs)
+                  for folder, tests in plan.items()]
+        runs = [run for done in builds for run in done.result()]
+        for run in runs:
+            run.result()
+
+    # SUMMARY
+    passed = outcomes.count("PASS")
+    known_count = outcomes.count("KNOWN")
+    failed = len(outcomes) - passed - known_count
+    print(f"known failures: {known_count}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not outcomes else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
