@@ -252,29 +252,32 @@ ports meet in an order that depends on cell timing, and a test must not assume o
 Where requests meet
 -------------------
 
-================================================= =====================================================
-meeting                                           outcome
-================================================= =====================================================
-dequeue and pushout of one queue in one cycle     the dequeue is done, the pushout is cancelled and the
-                                                  engine may try again
-append to a queue whose last copy leaves in the   the queue holds exactly the appended copy
-same cycle
-cell write and cell read in one bank              never happens; the write uses another bank
-two releases of one frame in one cycle            both count; the cells are freed once, after the last
-statistic event and a write of its counter        the counter reads as the events of that cycle only
-RESERVE write while len or used changes           both take effect; HELD_CELLS and the admission
-                                                  decisions reflect the new reserve from the third
-                                                  cycle after the write
-CONTROL write clearing the pushout enable         no pushout is issued from the next cycle on; cells
-                                                  already deciding see the new value
-several ports with a ready cell                   round robin, one past the last winner; order free
-several egress ports asking for a dequeue        round robin, protected-class requests first; order
-                                                  free
-several egress ports asking for a cell read       round robin in three levels: refills of a started
-                                                  frame that has fallen close to its line-rate pace,
-                                                  then the first two cells of a frame, then the rest;
-                                                  order free
-================================================= =====================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - meeting
+     - outcome
+   * - Dequeue and pushout of one queue in one cycle
+     - The dequeue is done. The pushout is cancelled and the engine may try again.
+   * - Append to a queue whose last copy leaves in the same cycle
+     - The queue holds exactly the appended copy.
+   * - Cell write and cell read in one bank
+     - Never happens. The write uses another bank.
+   * - Two releases of one frame in one cycle
+     - Both count. The cells are freed once, after the last copy.
+   * - A statistics event and a write of its counter in one cycle
+     - The counter reads as the events of that cycle only.
+   * - RESERVE write while len or used changes
+     - Both take effect. HELD_CELLS and the admission decisions reflect the new reserve from the third cycle after the write.
+   * - CONTROL write clearing the pushout enable
+     - No pushout is issued from the next cycle on, and cells still deciding see the new value.
+   * - Several ports with a ready cell
+     - Round robin, one past the last winner. The order is free.
+   * - Several egress ports asking for a dequeue
+     - Round robin, protected-class requests first. The order is free.
+   * - Several egress ports asking for a cell read
+     - Round robin in three levels: refills of a started frame that has fallen close to its line-rate pace, then the first two cells of a frame, then the rest. The order is free.
 
 APB
 ---
