@@ -95,8 +95,9 @@ keep                a tkeep of zero, a tkeep not of the form ``2^n - 1``, or a t
                     on a beat without tlast
 =================== ===========================================================================
 
-An errored frame is not counted in the port's received-frame counter, and is not counted as a drop
-of any queue.
+An errored frame is not counted in the port's received-frame counter. Its copies are not counted
+as drops, except copies that admission had already refused at the frame's first cell, which are
+counted in DROP_COUNT when they are refused.
 
 Egress streams
 --------------
