@@ -1,1 +1,3 @@
+rtl/mlw_stat_counter.sv
+rtl/mlw_csr_statistics.sv
 rtl/mlw_csr.sv
