@@ -58,7 +58,7 @@ cell data         4 x 1,024 x 512     1P     write slot                   reader
 link copy A       4,096 x 12          2P     write slot                   reader
 link copy B       4,096 x 12          2P     write slot                   reclaim walker
 bank free FIFO    4 x 1,024 x 10      2P     reclaim walker               allocator
-chain FIFO        1,024 x 30          2P     release pipeline, drops      reclaim walker
+chain FIFO        4,096 x 18          2P     release pipeline, drops      reclaim walker
 frame record      4,096 x 36          2P     frame completion             release pipeline
 release count     4,096 x 5           2P     release pipeline             release pipeline
 entry copy D, P   4,096 x 43 each     2P     append                       dequeue, pushout
@@ -137,9 +137,10 @@ Cell reads
 The egress decides in cycle N-1 which cell is read in cycle N and presents it from flops
 (``egress_buffer_read_valid``, ``egress_buffer_read_cell``). The allocator treats that cell's bank as
 busy in cycle N. Data and the cell's link word appear on ``buffer_egress_data`` and
-``buffer_egress_link`` in cycle N+1 only. When a write had to wait in cycle N because every free cell
-was in the read bank, the buffer raises ``buffer_egress_avoid_valid`` with that bank in cycle N+1,
-and the egress must not choose a cell of that bank in that cycle.
+``buffer_egress_link`` in cycle N+1 only. When the buffer could offer no cell in cycle N because every
+ready free cell was in the read bank, it raises ``buffer_egress_avoid_valid`` with that bank in
+cycle N+1, and the egress must not choose a cell of that bank in that cycle. The link word read
+with a frame's last cell is undefined and is never used.
 
 Releases and chains
 ~~~~~~~~~~~~~~~~~~~
