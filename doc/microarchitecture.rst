@@ -62,7 +62,7 @@ chain FIFO        4,096 x 18          2P     release pipeline, drops      reclai
 frame record      4,096 x 36          2P     frame completion             release pipeline
 release count     4,096 x 5           2P     release pipeline             release pipeline
 entry copy D, P   4,096 x 43 each     2P     append                       dequeue, pushout
-entry free list   4,096 x 12          2P     removal ports                append
+entry free list   2,048 x 24          2P     removal ports                append
 ================= =================== ====== ============================ =====================
 
 Unit interfaces

@@ -1,0 +1,170 @@
+Queue manager
+=============
+
+The queue manager (``mlw_queue_manager``) keeps NUM_QUEUES singly linked lists of entries, one entry
+per frame copy, and frees a frame's cells once its last copy has been released. It is built from
+three blocks:
+
+* ``mlw_queue_state``: the per-queue flops, the append, dequeue and pushout ports, and entry RAM
+  copies D and P;
+* ``mlw_entry_pool``: the entry free list;
+* ``mlw_release_pipeline``: the frame record RAM, the release-count RAM and the release FIFO.
+
+Queue state
+-----------
+
+Every queue has these flops. DRR, the victim check and the port checks read nothing else.
+
+=================== ================ =========================================================
+flop                type             meaning
+=================== ================ =========================================================
+``queue_head``      ``entry_desc_t`` head entry and its frame description
+``queue_head_valid`` 1 bit           the head flops hold the current head
+``queue_tail``      ``entry_id_t``   last entry, the one whose RAM word the next append writes
+``queue_frames``    ``count_t``      copies in the list
+``queue_length``    ``count_t``      sum of the copies' cells
+=================== ================ =========================================================
+
+``queue_head_valid`` is low while the queue is empty, and for one cycle after a removal that
+leaves the queue non-empty, while the new head is read from the entry RAM. Back-to-back removals
+from one queue keep it low until the cycle after the last of them.
+
+Entry RAM words
+---------------
+
+The two copies are ``mlw_sram_2p`` instances of NUM_CELLS words of ``entry_desc_t`` (43 bits). The
+word of entry e describes e's successor in full: the successor's entry id and its
+``frame_desc_t``. An append of entry n to a queue that stays non-empty writes
+``word[tail] = {n, frame}`` to both copies. A dequeue reads ``word[head]`` from copy D and a
+pushout reads it from copy P, and the data is the new head. An append to an empty queue writes no
+word and loads the head flops directly.
+
+Operations in one cycle
+-----------------------
+
+Requests are checked in the cycle they are presented and answered from flops in the next cycle.
+The three ports act on one queue in a fixed order:
+
+1. The dequeue sees the queue as it is at the start of the cycle. It is done when the queue holds
+   a copy and the head entry equals the requested entry.
+2. The pushout sees the same state. It is accepted only while ``queue_admission_pushout_ready`` is
+   high and is done when the queue holds a copy, is not a protected-class queue, keeps
+   ``length - head cells >= csr_reserve[q]``, and was not dequeued in this cycle. A dequeue request
+   that is cancelled does not block the pushout.
+3. The append goes to the tail of the queue as the removals leave it. When the removal takes the
+   last copy, the appended copy becomes the head and the tail at once.
+
+Every presented request gets a response in the next cycle, a pushout presented while ready is low
+included (it is cancelled). The response carries the queue and, when done, the removed copy's
+``frame_desc_t``.
+
+The head used by a request comes from the head flops, or from the entry RAM when the queue lost
+its head in the previous cycle. Two registered tags, one per removal port, name the queue whose
+new head is on the read data of copy D or copy P. The tag is set only when the removal left the
+queue non-empty, so the read data is always a written word. This forward covers dequeue after
+pushout, pushout after dequeue and pushouts in consecutive cycles on one queue, and it also gives
+the read address of the next removal. A real egress port presents a dequeue only for a valid head,
+so its dequeues on one queue are two cycles apart, while pushouts can follow every cycle.
+
+Frames and length are updated per port rather than per queue: one adder for the append queue
+(including a removal on the same queue), one for the dequeue queue and one for the pushout queue.
+
+No word is read in the cycle it is written. A removal reads ``word[head]`` and the append writes
+``word[tail]``, which are the same entry only for a one-copy queue, and then the removal empties
+the queue and the append writes no word.
+
+Release pipeline
+----------------
+
+Egress releases and pushed-out copies pass one pipeline at one release per cycle.
+
+========== ========================================================================================
+stage      work
+========== ========================================================================================
+select     an egress release goes in at once. Otherwise the head of the pushout release FIFO goes
+           in, unless ``buffer_queue_chain_pause`` is high. The frame record and release-count
+           RAMs are read.
+update     released = the forwarded count, else 0 if the frame's zero flag is set, else the RAM
+           word. When released + 1 = planned the frame is freed. Otherwise released + 1 is
+           written back. The zero flag is cleared.
+output     ``queue_buffer_chain`` = {frame id, record tail, record cells} and
+           ``queue_admission_free_record`` = the record, both registered and valid together
+========== ========================================================================================
+
+* An egress release in cycle T frees its frame (when it is the last copy) on the chain output in
+  cycle T+2. A pushout done in cycle T enters the FIFO at the end of T and frees its frame no
+  earlier than T+3.
+* A release of the frame updated in the previous cycle takes the count from a register of that
+  update, because its RAM read met the write. Releases of one frame on consecutive cycles and in
+  one cycle (one from each source) are therefore all counted, and the frame is freed once.
+* A unicast frame is freed by its first release, with no count write.
+* The zero flags are a NUM_CELLS-bit flop vector, set by the record write
+  (``ingress_queue_record_*``) and cleared by the frame's first release. A new frame's count thus
+  reads as zero, and the count RAM needs no initialization.
+
+The pushout release FIFO is an ``mlw_fifo`` of 4 frame ids. Pushout releases wait in it for a cycle
+with no egress release and no chain pause, because egress releases are never held.
+``queue_admission_pushout_ready`` is high while the FIFO has a free slot and
+``buffer_queue_chain_pause`` is low. The FIFO takes the pushout in the cycle it is decided, so one
+free slot is enough and it never overflows. After the pause rises, at most two chains from releases
+already in the pipeline and the chains of egress releases still reach the chain FIFO.
+
+Entry pool
+----------
+
+The pool hands out one entry per cycle and takes back up to two (dequeue and pushout).
+
+* After reset a fresh counter hands out entries 0 to NUM_CELLS-1 that have never been used, so
+  there is no initialization walk.
+* Freed entries go onto a stack of 8 spare entries in flops. An allocation takes the top spare, or
+  the fresh counter when the stack is empty. A freed entry can be allocated in the next cycle.
+* The stash is an ``mlw_sram_2p`` of NUM_CELLS/2 words, each holding two entry ids, used as a
+  ring. When the stack holds 6 or more entries, the two below the top are written to the stash in
+  one word. When the stack holds 2 or fewer (counting a read in flight as two) and the stash is not
+  empty, one word is read and both ids are pushed onto the stack in the next cycle.
+
+With these levels the stack never holds more than 8 entries and is never empty while the stash
+holds a word, so an allocation always finds an entry in flops when ``queue_free_entries`` is not
+zero. ``queue_free_entries`` is a counter, NUM_CELLS at reset, that rises with each free and falls
+with each append.
+
+Verification
+------------
+
+``mlw_queue_manager_checker`` is bound to the unit. It keeps a shadow list per queue from the
+appends and removals it sees, and checks every cycle that frames, length and the valid head match
+the list and that ``queue_free_entries`` equals NUM_CELLS minus the copies queued. It also checks
+that no removal is made from an empty queue or of an entry other than the head, that no entry is
+allocated or freed twice, that no frame is released more often than planned or freed twice, that a
+freed frame carries its record, that the release FIFO never overflows, that the pool has an entry
+at every append, that dequeue and pushout never remove one queue's head in one cycle, and that
+every request is answered in the next cycle.
+
+The unit testbench (``dv/unit/queue_manager``) plays the ingress, the replicator, the egress, the
+admission engine and the chain FIFO. Its list model is written from the interface rules above and
+learns entry ids only from ``queue_head``. It checks every response, the queue state of every
+queue, the free entries, and every chain and free record (the frame's record, after its last
+release, exactly once), all on every cycle. A frame whose copies were all released by the egress
+must be freed exactly two cycles after the last release. A frame with a pushed-out copy must be
+freed within 7 cycles that have no egress release and no pause. Each build (full, V8, small) has a
+bench instance, chosen by ``+size``.
+
+================== ================================================================================
+test               stimulus
+================== ================================================================================
+qm_small_random    few queues (3 ports, up to 3 classes), appends, dequeues and pushouts aimed at one
+qm_full_random     queue so they meet nearly every cycle, stale and random dequeue entries, unicast
+qm_v8_random       and multicast frames, chain pause, reserves changed every 300 cycles, a reset in
+                   mid-traffic followed by requests in the first cycle out of reset
+qm_small_directed  append as the last copy leaves by dequeue and by pushout, dequeue and pushout on
+qm_full_directed   one queue in one cycle, pushouts every cycle past the queue's end and down to its
+                   reserve, stale dequeues, two frees in a cycle, a multicast frame released by egress
+                   and pushout in six orders, one release per cycle sustained
+qm_small_pool      every entry allocated, then two removals a cycle to empty, twice, which drives
+qm_full_pool       the stash both ways
+================== ================================================================================
+
+The random tests fail unless the run reaches each meeting a minimum number of times: dequeue
+beating a pushout, append as the last copy leaves, stale dequeues, back-to-back removals and
+pushouts, two frees in a cycle, each pushout cancel reason, multicast frames freed by egress and by
+pushout, and releases of one frame in one cycle and on consecutive cycles.

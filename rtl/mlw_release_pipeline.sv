@@ -1,0 +1,216 @@
+// Release pipeline: counts released copies per frame and frees a frame after its last copy.
+module mlw_release_pipeline
+  import mlw_pkg::*;
+#(
+    parameter  int unsigned NUM_CELLS   = 4096,
+    localparam int unsigned CELL_ADDR_W = $clog2(NUM_CELLS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // FRAME RECORDS
+    input logic ingress_queue_record_valid_s1,
+    input cell_id_t ingress_queue_record_frame_s1,
+    input frame_record_t ingress_queue_record_s1,
+
+    // RELEASES
+    input logic egress_queue_release_valid,
+    input cell_id_t egress_queue_release_frame,
+    input logic state_release_valid,
+    input cell_id_t state_release_frame,
+    output logic release_state_pushout_ready,
+
+    // FREED FRAMES
+    output logic queue_buffer_chain_valid,
+    output chain_t queue_buffer_chain,
+    input logic buffer_queue_chain_pause,
+    output logic queue_admission_free_valid,
+    output frame_record_t queue_admission_free_record
+);
+
+  localparam int unsigned PUSHOUT_DEPTH = 4;
+  localparam int unsigned PUSHOUT_COUNT_W = $clog2(PUSHOUT_DEPTH + 1);
+
+  typedef logic [CELL_ADDR_W-1:0] frame_index_t;
+
+  // PUSHOUT RELEASE FIFO
+  logic pushout_pop;
+  frame_index_t pushout_frame;
+  logic pushout_empty;
+  logic pushout_full;
+  logic [PUSHOUT_COUNT_W-1:0] pushout_count_unused;
+
+  // SELECT STAGE
+  logic release_valid_r0;
+  frame_index_t release_frame_r0;
+
+  // UPDATE STAGE
+  logic release_valid_r1;
+  frame_index_t release_frame_r1;
+  frame_record_t record_r1;
+  copies_t count_read_r1;
+  copies_t released_r1;
+  copies_t released_next_r1;
+  logic freed_r1;
+  logic count_write_r1;
+
+  // FORWARDING FROM THE LAST UPDATE
+  logic update_valid_r2;
+  frame_index_t update_frame_r2;
+  copies_t update_count_r2;
+
+  // ZERO-COUNT FLAGS
+  logic [NUM_CELLS-1:0] count_zero;
+  logic [NUM_CELLS-1:0] zero_set;
+  logic [NUM_CELLS-1:0] zero_clear;
+
+  mlw_fifo #(
+      .WIDTH(CELL_ADDR_W),
+      .DEPTH(PUSHOUT_DEPTH)
+  ) u_pushout_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (state_release_valid),
+      .push_data(state_release_frame[CELL_ADDR_W-1:0]),
+      .pop      (pushout_pop),
+      .pop_data (pushout_frame),
+      .empty    (pushout_empty),
+      .full     (pushout_full),
+      .count    (pushout_count_unused)
+  );
+
+  // The FIFO takes the accepted pushout in the cycle it is checked, so ready needs one free slot.
+  assign release_state_pushout_ready = !pushout_full && !buffer_queue_chain_pause;
+
+  // Frame ids are carried at full width, so a smaller build leaves the top bits unused.
+  if (CELL_ADDR_W < CELL_W) begin : g_narrow_frame
+    logic [CELL_W-CELL_ADDR_W-1:0] frame_unused;
+    assign frame_unused = egress_queue_release_frame[CELL_W-1:CELL_ADDR_W]
+        ^ state_release_frame[CELL_W-1:CELL_ADDR_W]
+        ^ ingress_queue_record_frame_s1[CELL_W-1:CELL_ADDR_W];
+  end
+
+  // SELECT
+  // Egress releases are never held, so pushout releases wait for a free cycle.
+  assign pushout_pop = !pushout_empty && !egress_queue_release_valid && !buffer_queue_chain_pause;
+  assign release_valid_r0 = egress_queue_release_valid || pushout_pop;
+  assign release_frame_r0 = egress_queue_release_valid
+      ? egress_queue_release_frame[CELL_ADDR_W-1:0] : pushout_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_r1 <= 1'b0;
+    end else begin
+      release_valid_r1 <= release_valid_r0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_frame_r1 <= '0;
+    end else if (release_valid_r0) begin
+      release_frame_r1 <= release_frame_r0;
+    end
+  end
+
+  // RECORD AND COUNT RAMS
+  mlw_sram_2p #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH($bits(frame_record_t))
+  ) u_record (
+      .clk          (clk),
+      .read_enable  (release_valid_r0),
+      .read_address (release_frame_r0),
+      .read_data    (record_r1),
+      .write_enable (ingress_queue_record_valid_s1),
+      .write_address(ingress_queue_record_frame_s1[CELL_ADDR_W-1:0]),
+      .write_data   (ingress_queue_record_s1)
+  );
+
+  mlw_sram_2p #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(COPIES_W)
+  ) u_count (
+      .clk          (clk),
+      .read_enable  (release_valid_r0),
+      .read_address (release_frame_r0),
+      .read_data    (count_read_r1),
+      .write_enable (count_write_r1),
+      .write_address(release_frame_r1),
+      .write_data   (released_next_r1)
+  );
+
+  // UPDATE
+  // A release of the frame updated in the previous cycle read the count RAM during its write.
+  always_comb begin
+    if (update_valid_r2 && (update_frame_r2 == release_frame_r1)) begin
+      released_r1 = update_count_r2;
+    end else if (count_zero[release_frame_r1]) begin
+      released_r1 = '0;
+    end else begin
+      released_r1 = count_read_r1;
+    end
+  end
+
+  assign released_next_r1 = released_r1 + copies_t'(1);
+  assign freed_r1 = (released_next_r1 == record_r1.planned);
+  assign count_write_r1 = release_valid_r1 && !freed_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_r2 <= 1'b0;
+    end else begin
+      update_valid_r2 <= release_valid_r1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_frame_r2 <= '0;
+      update_count_r2 <= '0;
+    end else if (release_valid_r1) begin
+      update_frame_r2 <= release_frame_r1;
+      update_count_r2 <= released_next_r1;
+    end
+  end
+
+  // ZERO-COUNT FLAGS
+  // Set by the record write, cleared by the first release, so the count RAM needs no reset.
+  assign zero_set = NUM_CELLS'(ingress_queue_record_valid_s1)
+      << ingress_queue_record_frame_s1[CELL_ADDR_W-1:0];
+  assign zero_clear = NUM_CELLS'(release_valid_r1) << release_frame_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_zero <= '0;
+    end else if (ingress_queue_record_valid_s1 || release_valid_r1) begin
+      count_zero <= (count_zero & ~zero_clear) | zero_set;
+    end
+  end
+
+  // FREED FRAME OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_buffer_chain_valid   <= 1'b0;
+      queue_admission_free_valid <= 1'b0;
+    end else begin
+      queue_buffer_chain_valid   <= release_valid_r1 && freed_r1;
+      queue_admission_free_valid <= release_valid_r1 && freed_r1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_buffer_chain <= '0;
+      queue_admission_free_record <= '0;
+    end else if (release_valid_r1 && freed_r1) begin
+      queue_buffer_chain <= '{
+          head: cell_id_t'(release_frame_r1),
+          tail: record_r1.tail,
+          cells: record_r1.cells
+      };
+      queue_admission_free_record <= record_r1;
+    end
+  end
+
+endmodule
