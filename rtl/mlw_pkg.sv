@@ -5,7 +5,6 @@ package mlw_pkg;
   localparam int unsigned MAX_PORTS = 16;
   localparam int unsigned MAX_CLASSES = 8;
   localparam int unsigned MAX_QUEUES = MAX_PORTS * MAX_CLASSES;
-  localparam int unsigned MAX_CELLS = 4096;
   localparam int unsigned NUM_BANKS = 4;
 
   // DATA PATH
@@ -118,10 +117,6 @@ package mlw_pkg;
   // HELPERS
   function automatic bank_id_t cell_bank(cell_id_t id);
     return id[BANK_W-1:0];
-  endfunction
-
-  function automatic logic [CELL_W-BANK_W-1:0] cell_index(cell_id_t id);
-    return id[CELL_W-1:BANK_W];
   endfunction
 
   function automatic copies_t count_copies(port_map_t copies);
