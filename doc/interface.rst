@@ -289,6 +289,11 @@ every transfer has one wait state, and it is low while the block is in reset. PS
 PREADY. It is high for an address that is not mapped and for a write to a read-only register. An
 erroring write changes nothing, and an erroring read returns zero.
 
+A read returns the register as it was in the setup cycle of the transfer: a status register shows
+its value in that cycle, and a counter shows the events of the cycles before it. A write takes
+effect at the edge that completes the transfer. A transfer may start in the cycle after the
+previous one completed, with PSEL held high.
+
 Register map
 ~~~~~~~~~~~~
 
