@@ -210,7 +210,13 @@ for the first cell, one of these holds:
 In tail-drop mode every first cell is checked, whether the frame is within reserve or not. A frame
 within reserve is exempt from the shared-free check when its charge queue's room is at least 32
 cells, where room is ``reserve - used`` less the rest of a maximum frame for each exempt frame in
-flight that is charged to the same queue. So no admitted frame is cut in tail-drop mode.
+flight that is charged to the same queue. Exemption is decided at the first cell, in either mode.
+For a frame in flight that is not exempt, the rest of a maximum frame is 32 less the cells it has
+written plus the cells it has charged to a reserve, because those charged cells can no longer come
+from the reserve once it is used up. So no admitted frame is cut in tail-drop mode while the
+reserves stay unchanged. Raising a reserve takes cells that frames in flight were counting on and
+can cut them. In the small build a maximum frame is the whole buffer, so tail-drop mode admits only
+exempt frames there.
 
 Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
 takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank

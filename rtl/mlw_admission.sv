@@ -72,6 +72,7 @@ module mlw_admission
   localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1);
   localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1;
+  localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned RETURN_W = FRAME_CELLS_W + 1;
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
   localparam int unsigned HEADROOM_ENTRIES = 2 * NUM_PORTS;  // copies promised in two slots
@@ -85,11 +86,14 @@ module mlw_admission
   typedef logic [PENDING_FRAMES_W-1:0] pending_frames_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
   typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [NEED_W-1:0] need_t;
+  typedef logic [OWED_W-1:0] owed_t;
 
   // Frame in flight on one ingress port
   typedef struct packed {
     logic active;
     logic in_reserve;
+    logic exempt;  // its charge queue had a maximum frame of room at the first cell
     class_index_t class_index;
     logic [NUM_PORTS-1:0] copies;
     queue_index_t charge_queue;
@@ -117,8 +121,13 @@ module mlw_admission
   count_t [NUM_QUEUES-1:0] used_q;
   count_t total_pending_frames_q;
   slot_count_t [1:0] fifo_slots_q;
+  need_t shared_rest_q;
+  owed_t [NUM_QUEUES-1:0] reserved_rest_q;
   logic [RETURN_W-1:0] cells_returned_d1_q;
   logic [RETURN_W-1:0] cells_returned_d2_q;
+  logic cell_charged_d1_q;
+  logic cell_charged_d2_q;
+  logic [1:0] held_ready_q;
   rank_t entries_returned_d1_q;
   rank_t entries_returned_d2_q;
 
@@ -131,12 +140,17 @@ module mlw_admission
   // POOLS
   logic [HELD_W-1:0] held_cells_pipe;
   logic [HELD_W-1:0] held_entries_pipe;
+  logic [HELD_W-1:0] held_cells_gross;
+  logic [HELD_W-1:0] held_cells_charged;
   logic [HELD_W-1:0] held_cells_bound;
   logic [HELD_W-1:0] held_entries_bound;
   count_t [NUM_QUEUES-1:0] entries_consumed;
   count_t free_entries;
   count_t shared_free;
   count_t shared_entries;
+  logic held_ready;
+  count_t slot_shared_free;
+  count_t slot_shared_entries;
   logic [NUM_QUEUES-1:0] reserve_open;
   logic [NUM_QUEUES-1:0] reserve_room;
 
@@ -149,6 +163,7 @@ module mlw_admission
   logic [NUM_PORTS-1:0] at_limit;
   logic [NUM_PORTS-1:0] entry_reserved;
   logic [NUM_PORTS-1:0] copy_open;
+  logic [NUM_PORTS-1:0] copy_room;
   logic [NUM_PORTS-1:0] candidate;
   logic [NUM_PORTS-1:0] outside;
   logic [NUM_PORTS-1:0] accepted;
@@ -156,7 +171,7 @@ module mlw_admission
   logic fifo_room;
   logic in_reserve_first;
   queue_index_t charge_first;
-  logic [NEED_W-1:0] need_total;
+  logic exempt_first;
   logic tail_room;
   logic free_any;
   logic decide_write;
@@ -165,6 +180,8 @@ module mlw_admission
   class_index_t frame_class;
   queue_index_t frame_charge_queue;
   frame_cells_t frame_charged;
+  frame_cells_t frame_written;
+  logic frame_exempt;
 
   // EVENTS
   logic cell_written;
@@ -174,6 +191,10 @@ module mlw_admission
   queue_index_t free_queue;
   logic [RETURN_W-1:0] cells_returned;
   rank_t entries_returned;
+  logic cell_charged;
+  frame_cells_t rest_before;
+  frame_cells_t rest_after;
+  logic rest_after_valid;
 
   assign slot_cell = ingress_admission_cell_s1;
   assign slot_port = slot_cell.port[PORT_INDEX_W-1:0];
@@ -259,9 +280,14 @@ module mlw_admission
   );
 
   // The sums lag used and pending frames by two cycles. Reserve given back in those two cycles
-  // is added on top, so the decisions never see held below its true value.
-  assign held_cells_bound = held_cells_pipe + HELD_W'(cells_returned_d1_q) +
+  // is added on top, so the decisions never see held below its true value. Cells charged in
+  // those cycles are taken off, because a frame in flight must not be cut by a shared free that
+  // only looks smaller. The floor at zero matters only after a RESERVE write.
+  assign held_cells_gross = held_cells_pipe + HELD_W'(cells_returned_d1_q) +
       HELD_W'(cells_returned_d2_q);
+  assign held_cells_charged = HELD_W'(cell_charged_d1_q) + HELD_W'(cell_charged_d2_q);
+  assign held_cells_bound = (held_cells_gross > held_cells_charged) ?
+      held_cells_gross - held_cells_charged : '0;
   assign held_entries_bound = held_entries_pipe + HELD_W'(entries_returned_d1_q) +
       HELD_W'(entries_returned_d2_q) + HELD_W'(2 * REMOVALS_PER_CYCLE);
 
@@ -273,11 +299,17 @@ module mlw_admission
       count_t'(HELD_W'(free_entries) - held_entries_bound) : '0;
   assign free_any = (buffer_free_cells != '0);
 
+  // The held sums read zero until their pipeline has filled, so the slot sees no shared cells
+  // or entries in the first two cycles after reset.
+  assign held_ready = held_ready_q[1];
+  assign slot_shared_free = held_ready ? shared_free : '0;
+  assign slot_shared_entries = held_ready ? shared_entries : '0;
+
   always_comb begin
     for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
       reserve_open[queue] = used_q[queue] < csr_reserve[queue];
-      reserve_room[queue] = ({1'b0, used_q[queue]} + (COUNT_W + 1)'(MAX_FRAME_CELLS)) <=
-          {1'b0, csr_reserve[queue]};
+      reserve_room[queue] = ({1'b0, used_q[queue]} + (COUNT_W + 1)'(reserved_rest_q[queue]) +
+          (COUNT_W + 1)'(MAX_FRAME_CELLS)) <= {1'b0, csr_reserve[queue]};
     end
   end
 
@@ -292,6 +324,7 @@ module mlw_admission
       at_limit[port] = occupancy >= {1'b0, csr_class_limit[cell_class]};
       entry_reserved[port] = entries_consumed[queue] < csr_reserve[queue];
       copy_open[port] = reserve_open[queue];
+      copy_room[port] = reserve_room[queue];
     end
   end
 
@@ -314,7 +347,7 @@ module mlw_admission
         rank_outside = rank_outside + rank_t'(outside[lower]);
       end
       accepted[port] = candidate[port] && (count_t'(rank_all) < free_entries) &&
-          (entry_reserved[port] || (count_t'(rank_outside) < shared_entries));
+          (entry_reserved[port] || (count_t'(rank_outside) < slot_shared_entries));
     end
   end
 
@@ -323,30 +356,25 @@ module mlw_admission
 
   always_comb begin
     logic found;
+    logic room;
     found = 1'b0;
+    room = 1'b0;
     charge_first = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (accepted[port] && !found) begin
         found = 1'b1;
+        room = copy_room[port];
         charge_first = queue_of(port, cell_class);
       end
     end
+    exempt_first = in_reserve_first && room;
   end
 
   // TAIL-DROP ROOM
-  // Frames in flight outside their reserve may still need the rest of a maximum frame each.
-  always_comb begin
-    need_total = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (frame_q[port].active &&
-          !(frame_q[port].in_reserve && reserve_room[frame_q[port].charge_queue])) begin
-        need_total = need_total + NEED_W'(frame_cells_t'(MAX_FRAME_CELLS) - frame_q[port].written);
-      end
-    end
-  end
-
-  assign tail_room = ({1'b0, shared_free}) >= (COUNT_W + 1)'(MAX_FRAME_CELLS) +
-      (COUNT_W + 1)'(need_total);
+  // The rests of the frames in flight are kept as running totals, so no sum over ports is
+  // formed in the slot cycle.
+  assign tail_room = ({1'b0, slot_shared_free}) >= (COUNT_W + 1)'(MAX_FRAME_CELLS) +
+      (COUNT_W + 1)'(shared_rest_q);
 
   // WRITE OR DROP
   always_comb begin
@@ -357,22 +385,21 @@ module mlw_admission
     end else if (slot_cell.first) begin
       if (accepted == '0) begin
         decide_write = 1'b0;
-      end else if (in_reserve_first) begin
+      end else if (in_reserve_first && (csr_pushout_enable || exempt_first)) begin
         decide_write = free_any;
         charge_now   = free_any;
-      end else if (shared_free != '0) begin
-        if (csr_pushout_enable) begin
-          decide_write = (shared_free > count_t'(HEADROOM_CELLS)) || max_key_positive;
-        end else begin
-          decide_write = tail_room;
-        end
+      end else if (!csr_pushout_enable) begin
+        decide_write = tail_room;
+        charge_now   = tail_room && in_reserve_first;
+      end else if (slot_shared_free != '0) begin
+        decide_write = (slot_shared_free > count_t'(HEADROOM_CELLS)) || max_key_positive;
       end
     end else if (slot_frame.active) begin
       if (slot_frame.in_reserve && reserve_open[slot_frame.charge_queue] && free_any) begin
         decide_write = 1'b1;
         charge_now   = 1'b1;
       end else begin
-        decide_write = (shared_free != '0);
+        decide_write = (slot_shared_free != '0);
       end
     end
   end
@@ -381,6 +408,7 @@ module mlw_admission
   assign frame_class = slot_cell.first ? cell_class : slot_frame.class_index;
   assign frame_charge_queue = slot_cell.first ? charge_first : slot_frame.charge_queue;
   assign frame_charged = (slot_cell.first ? '0 : slot_frame.charged) + frame_cells_t'(charge_now);
+  assign frame_exempt = slot_cell.first ? exempt_first : slot_frame.exempt;
 
   assign admission_ingress_write_s1 = ingress_admission_valid_s1 && decide_write;
   assign admission_ingress_drop_s1 = ingress_admission_valid_s1 && !decide_write;
@@ -417,6 +445,21 @@ module mlw_admission
   assign cells_returned = (frame_released ? RETURN_W'(slot_frame.charged) : '0) +
       (queue_admission_free_valid ? RETURN_W'(queue_admission_free_record.charge.cells) : '0);
   assign entries_returned = frame_released ? ones(slot_frame.copies) : '0;
+  assign cell_charged = cell_written && charge_now;
+
+  // REST OF A MAXIMUM FRAME
+  // An exempt frame still owes its charge queue the rest of a maximum frame. Any other frame
+  // may still take the rest of a maximum frame from shared free, and its charged cells count as
+  // taken from shared too, because they may use reserve that an exempt frame is owed.
+  function automatic frame_cells_t rest_of(logic exempt, frame_cells_t written,
+                                           frame_cells_t charged);
+    return frame_cells_t'(MAX_FRAME_CELLS) - written + (exempt ? '0 : charged);
+  endfunction
+
+  assign frame_written = slot_cell.first ? frame_cells_t'(1) : slot_frame.written + 1'b1;
+  assign rest_before = rest_of(slot_frame.exempt, slot_frame.written, slot_frame.charged);
+  assign rest_after = rest_of(frame_exempt, frame_written, frame_charged);
+  assign rest_after_valid = cell_written && !slot_cell.last;
 
   // FRAME IN FLIGHT PER PORT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,6 +470,7 @@ module mlw_admission
         frame_q[slot_port] <= '{
             active: !slot_cell.last,
             in_reserve: in_reserve_first,
+            exempt: exempt_first,
             class_index: cell_class,
             copies: accepted,
             charge_queue: charge_first,
@@ -436,7 +480,7 @@ module mlw_admission
       end else begin
         frame_q[slot_port].active  <= !slot_cell.last;
         frame_q[slot_port].charged <= frame_charged;
-        frame_q[slot_port].written <= slot_frame.written + 1'b1;
+        frame_q[slot_port].written <= frame_written;
       end
     end else if (frame_released) begin
       frame_q[slot_port].active <= 1'b0;
@@ -455,8 +499,7 @@ module mlw_admission
     assign member = frame_copies[queue/NUM_CLASSES] &&
         (frame_class == class_index_t'(queue % NUM_CLASSES));
     assign appended = replicator_queue_append_valid && (append_queue == queue_index_t'(queue));
-    assign charged_here = cell_written && charge_now &&
-        (frame_charge_queue == queue_index_t'(queue));
+    assign charged_here = cell_charged && (frame_charge_queue == queue_index_t'(queue));
     assign returned_here = frame_released && (slot_frame.charge_queue == queue_index_t'(queue));
     assign freed_here = queue_admission_free_valid && (free_queue == queue_index_t'(queue));
     assign update = ((cell_written || frame_released) && member) || appended;
@@ -485,6 +528,37 @@ module mlw_admission
             + count_t'(charged_here)
             - (returned_here ? count_t'(slot_frame.charged) : '0)
             - (freed_here ? count_t'(queue_admission_free_record.charge.cells) : '0);
+      end
+    end
+  end
+
+  // RESTS OF FRAMES IN FLIGHT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_rest_q <= '0;
+    end else if (cell_written || frame_released) begin
+      shared_rest_q <= shared_rest_q
+          - ((slot_frame.active && !slot_frame.exempt) ? need_t'(rest_before) : '0)
+          + ((rest_after_valid && !frame_exempt) ? need_t'(rest_after) : '0);
+    end
+  end
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_owed
+    logic owed_before;
+    logic owed_after;
+
+    assign owed_before = slot_frame.active && slot_frame.exempt &&
+        (slot_frame.charge_queue == queue_index_t'(queue));
+    assign owed_after = rest_after_valid && frame_exempt &&
+        (frame_charge_queue == queue_index_t'(queue));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserved_rest_q[queue] <= '0;
+      end else if ((cell_written || frame_released) && (owed_before || owed_after)) begin
+        reserved_rest_q[queue] <= reserved_rest_q[queue]
+            - (owed_before ? owed_t'(rest_before) : '0)
+            + (owed_after ? owed_t'(rest_after) : '0);
       end
     end
   end
@@ -523,16 +597,22 @@ module mlw_admission
     end
   end
 
-  // RETURNED RESERVE OF THE LAST TWO CYCLES
+  // RESERVE RETURNED AND CHARGED IN THE LAST TWO CYCLES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cells_returned_d1_q   <= '0;
       cells_returned_d2_q   <= '0;
+      cell_charged_d1_q     <= 1'b0;
+      cell_charged_d2_q     <= 1'b0;
+      held_ready_q          <= '0;
       entries_returned_d1_q <= '0;
       entries_returned_d2_q <= '0;
     end else begin
       cells_returned_d1_q   <= cells_returned;
       cells_returned_d2_q   <= cells_returned_d1_q;
+      cell_charged_d1_q     <= cell_charged;
+      cell_charged_d2_q     <= cell_charged_d1_q;
+      held_ready_q          <= {held_ready_q[0], 1'b1};
       entries_returned_d1_q <= entries_returned;
       entries_returned_d2_q <= entries_returned_d1_q;
     end

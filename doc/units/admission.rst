@@ -19,10 +19,11 @@ State
 -----
 
 Per ingress port we keep the frame in flight: an active flag, its class, the accepted copy mask,
-whether it is within reserve, its charge queue, the cells charged so far and the cells written so
-far. A port's entry is written at its first cell and cleared by the last cell or a drop.
+whether it is within reserve, whether it is exempt, its charge queue, the cells charged so far and
+the cells written so far. A port's entry is written at its first cell and cleared by the last cell
+or a drop.
 
-Per queue we keep three counters in flops:
+Per queue we keep four counters in flops:
 
 * ``pending`` counts cells written of frames that carry an accepted copy for the queue and are not
   yet appended. It rises by one per written cell and falls by the frame's cells at the append, or
@@ -30,8 +31,16 @@ Per queue we keep three counters in flops:
 * ``pending_frames`` counts accepted copies not yet appended (at most 32, so six bits).
 * ``used`` counts cells charged to the queue's reserve. It rises on each charged cell and falls by
   the charge of the free record, or by the port's charged cells when the frame is dropped.
+* ``reserved_rest`` is the reserve still owed to exempt frames in flight charged to the queue,
+  ``32 - written`` for each of them. It rises by 31 at an exempt first cell that is not also the
+  last, falls by one on each later cell of such a frame, and loses the frame's whole rest at its
+  last cell or at a drop.
 
-Two counters cover the pools outside the queues: the total of ``pending_frames``, which is
+One more running total, ``shared_rest``, holds the rest of every frame in flight that is not
+exempt. For such a frame the rest is ``32 - written + charged``, the part of its maximum frame it has
+not yet taken from shared free. It changes on the same events as ``reserved_rest``.
+
+Two more counters cover the pools outside the queues: the total of ``pending_frames``, which is
 subtracted from ``queue_free_entries`` to give free entries, and one replicator slot count per
 FIFO (protected class and the others), taken at an accepted first cell and returned at a drop or on
 ``replicator_admission_release_valid``. Every counter changes only on the events above, and the
@@ -48,17 +57,38 @@ the free entries and, when it is outside its entry reserve, its rank among the o
 below the shared entries. The frame is within reserve when every accepted queue has
 ``used < reserve``, and its charge queue is the lowest accepted queue.
 
-A within-reserve first cell is written when free is above zero. Any other first cell needs shared
-free above zero and, with pushout enabled, shared free above H or ``key[Max] > 0``. With pushout
-disabled it needs shared free of at least 32 plus ``32 - written`` for every frame in flight that is
-not within reserve with 32 unused reserve cells in its charge queue. A later cell is charged and
-written while the charge queue is below its reserve and free is above zero, and is otherwise written
-while shared free is above zero. Error cells are dropped, release the port's frame and raise no drop
-statistic.
+A first cell within reserve is exempt when its charge queue has
+``used + reserved_rest + 32 <= reserve``. The exempt flag is decided in both modes and kept for the
+whole frame, so the running totals do not depend on when the pushout enable changes.
 
-The longest path is the tail-drop room: the per-queue ``used + 32 <= reserve`` compare, the
-selection of each port's charge queue, the sum over ports and the compare with shared free. It has
-not yet been through synthesis.
+The first cell is then decided as follows:
+
+* within reserve, and pushout enabled or exempt: written and charged when free is above zero;
+* pushout disabled otherwise: written when ``shared_free >= 32 + shared_rest``, and charged when
+  the frame is within reserve;
+* pushout enabled and outside reserve: written when shared free is above zero and either above H or
+  ``key[Max] > 0``.
+
+A later cell is charged and written while the charge queue is below its reserve and free is above
+zero, and is otherwise written while shared free is above zero. Error cells are dropped, release the
+port's frame and raise no drop statistic.
+
+In tail-drop mode shared free always covers ``shared_rest`` plus what frames that are not exempt
+have charged into reserve owed to exempt frames, so no admitted frame is cut. This is why the rest of
+a frame that is not exempt keeps its charged cells: a frame within reserve but not exempt is still
+charged while ``used < reserve``, and those cells may be the ones an exempt frame on the same queue
+was counting on. Taking ``32 - written`` alone fails in this case (V16, reserve 32, every frame 32
+cells). Frame A is exempt and frame B follows on the same queue. B is admitted at shared free 48
+and both write 16 cells, which uses up the reserve. Frame C then passes ``48 >= 32 + (32 - 16)``,
+but A, B and C still need 16, 16 and 32 shared cells.
+
+RESERVE writes are outside this guarantee. A raised reserve takes shared cells that frames in flight
+were counting on, and a lowered one takes reserve from exempt frames.
+
+The tail-drop check is a compare of shared free with a registered total, and the exempt test is a
+per-queue compare of registered values selected by the charge queue, so no sum over ports is formed
+in the slot cycle. The longest path is expected to be the copy ranking, the charge queue selection
+and the exempt test feeding the write decision. It has not yet been through synthesis.
 
 Held sums and their lag
 -----------------------
@@ -76,9 +106,16 @@ The decisions must never see held below its true value, so we add what the lag h
 * entries: the sum plus the accepted copies dropped in each of the last two cycles, plus four
   entries for the dequeue and pushout removals of those two cycles, which we do not see directly.
 
-Increases of ``used`` and ``pending_frames`` only make the lagged sum larger than the truth, so
-they need no correction. Shared free is ``free`` minus the cell bound, and shared entries are free
-entries minus the entry bound, both taken as zero when negative.
+A charged cell lowers held by exactly one, because it is charged only while ``used < reserve``. We
+subtract the cells charged in each of the last two cycles from the cell bound, which makes it exact
+while RESERVE is unchanged. A bound that is too high would be safe for first cells but could cut a
+frame in flight when shared free is down to its last cells. Increases of ``pending_frames`` only make
+the lagged entry sum larger than the truth, so they need no correction. Shared free is ``free``
+minus the cell bound, and shared entries are free entries minus the entry bound, both taken as zero
+when negative.
+
+The held sums read zero for the first two cycles after reset, so the slot decisions take shared free
+and shared entries as zero in those cycles. The pushout trigger sees the values unchanged.
 
 Headroom
 --------
@@ -157,7 +194,13 @@ definitions two cycles earlier, bounds that catch a wrap of ``used``, ``pending`
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
 ``queue_free_entries``, requests only on the previous cycle's Max with a key above zero, never on the
 protected class and only while enabled, one response per accepted request, the reported key of Max,
-and the staleness bound (V16) or the tree latency (V8).
+and the staleness bound (V16) or the tree latency (V8). The same bounds catch a wrap of
+``shared_rest`` and ``reserved_rest``.
+
+It also checks that tail-drop mode cuts no frame. A frame is tracked from a written first cell while
+the pushout enable is low and RESERVE has not changed in that cycle or the two before. Tracking of
+every frame stops when the enable rises or a reserve changes. A later cell of a tracked frame
+without an error must be written.
 
 Testbench
 ---------
@@ -166,7 +209,11 @@ Testbench
 chosen with ``+build``. Each models the ingress slot, the cell pool, the replicator FIFOs, the queue
 lists with head refresh, egress dequeues, the release pipeline and the pushout port, and compares
 every output in every cycle with a cycle model written from the specification and these notes.
-Each test also requires its target events to have happened.
+Each test also requires its target events to have happened. Frame ids are never reused while a
+frame holds them, because the id stands for the frame's first cell.
+
+In the small build a maximum frame (32 cells) is the whole buffer, so tail-drop mode admits no frame
+and a reserve of one cell never makes a frame exempt. The tail-drop tests there only reach refusals.
 
 ================= ==========================================================================
 test              target
@@ -176,17 +223,10 @@ reserve           charged cells, charge records, a reserve used up inside a fram
 write_rule        first cells refused on shared free, frames cut, enable toggled
 tail_drop         tail-drop refusals with no reserves, and no admitted frame cut
 tail_drop_reserve tail drop with the protected reserves, and no admitted frame cut
+tail_drop_full    tail drop with maximum frames only, half of them protected, and reserve owed to
+                  an exempt frame taken by another frame (V16 and V8)
 pushout           issue, done and cancelled responses (dequeue meets pushout), retired promises
 max               Max moved by append, runner-up and scan, runner-up changes, quiet windows
 reserve_rewrite   RESERVE written on the queue appended or dequeued in the same cycle
 random            everything at once, with a reset in the middle
 ================= ==========================================================================
-
-Known issue
------------
-
-``tail_drop_reserve`` fails in all three builds. A frame within reserve is admitted without the
-tail-drop room check. When two such frames share a charge queue, or the reserve is smaller than the
-frame, the rest of the frame needs shared cells that no rule set aside, and a frame in flight can be
-cut. The rule needs a room check for the part of a within-reserve frame that its charge queue's
-unused reserve, less what other frames in flight may still charge there, cannot cover.

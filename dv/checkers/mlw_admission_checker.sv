@@ -9,13 +9,17 @@ module mlw_admission_checker
     localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES,
     localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES),
     localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1),
-    localparam int unsigned SLOT_COUNT_W = $clog2(REPLICATOR_DEPTH + 1)
+    localparam int unsigned SLOT_COUNT_W = $clog2(REPLICATOR_DEPTH + 1),
+    localparam int unsigned PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1,
+    localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic ingress_admission_valid_s1,
     input slot_cell_t ingress_admission_cell_s1,
+    input logic ingress_admission_fire_s1,
     input logic admission_ingress_write_s1,
     input logic admission_ingress_drop_s1,
 
@@ -42,12 +46,15 @@ module mlw_admission_checker
     input logic [NUM_QUEUES-1:0][PENDING_FRAMES_W-1:0] pending_frames_q,
     input count_t total_pending_frames_q,
     input logic [1:0][SLOT_COUNT_W-1:0] fifo_slots_q,
+    input logic [NEED_W-1:0] shared_rest_q,
+    input logic [NUM_QUEUES-1:0][OWED_W-1:0] reserved_rest_q,
     input count_t promised_cells
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
   localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int unsigned PROMISED_MAX = 18 * MAX_FRAME_CELLS;
+  localparam int unsigned REST_MAX = NUM_PORTS * MAX_FRAME_CELLS;
 
   int unsigned held_cells_now;
   int unsigned held_entries_now;
@@ -160,6 +167,14 @@ module mlw_admission_checker
       int'(pending_frames_q[queue]) <= 2 * REPLICATOR_DEPTH);
   end
 
+  a_shared_rest_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(shared_rest_q) <= REST_MAX);
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_rest
+    a_reserved_rest_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(reserved_rest_q[queue]) <= REST_MAX);
+  end
+
   a_fifo_slots_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(fifo_slots_q[0]) <= REPLICATOR_DEPTH && int'(fifo_slots_q[1]) <= REPLICATOR_DEPTH);
@@ -170,6 +185,43 @@ module mlw_admission_checker
 
   a_promised_cells_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(promised_cells) <= PROMISED_MAX);
+
+  // NO CUT IN TAIL-DROP MODE
+  // A frame is tracked from a written first cell decided with pushout disabled until its last
+  // cell or a drop. Tracking of every frame stops while pushout is enabled, and also when a
+  // RESERVE value changes, because the decisions see a new reserve two cycles late and a raised
+  // reserve takes shared cells that frames in flight were counting on.
+  logic [PORT_INDEX_W-1:0] slot_port;
+  logic [NUM_PORTS-1:0] tail_drop_frame;
+  count_t [NUM_QUEUES-1:0] reserve_past1;
+  count_t [NUM_QUEUES-1:0] reserve_past2;
+  logic reserve_steady;
+
+  assign slot_port = ingress_admission_cell_s1.port[PORT_INDEX_W-1:0];
+  assign reserve_steady = (csr_reserve == reserve_past1 || cycles_out_of_reset < 1) &&
+      (reserve_past1 == reserve_past2 || cycles_out_of_reset < 2);
+
+  always_ff @(posedge clk) begin
+    reserve_past1 <= csr_reserve;
+    reserve_past2 <= reserve_past1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_drop_frame <= '0;
+    end else if (csr_pushout_enable || !reserve_steady) begin
+      tail_drop_frame <= '0;
+    end else if (ingress_admission_valid_s1 && ingress_admission_fire_s1) begin
+      tail_drop_frame[slot_port] <= admission_ingress_write_s1 && !ingress_admission_cell_s1.last &&
+          (ingress_admission_cell_s1.first || tail_drop_frame[slot_port]);
+    end
+  end
+
+  a_tail_drop_no_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_admission_valid_s1 && !ingress_admission_cell_s1.first &&
+        !ingress_admission_cell_s1.error && tail_drop_frame[slot_port] && !csr_pushout_enable &&
+        reserve_steady |-> admission_ingress_write_s1);
 
   // PUSHOUT REQUESTS
   // A request is decided from the state of the cycle before it is presented.
@@ -224,6 +276,7 @@ bind mlw_admission mlw_admission_checker #(
     .rst_n                         (rst_n),
     .ingress_admission_valid_s1    (ingress_admission_valid_s1),
     .ingress_admission_cell_s1     (ingress_admission_cell_s1),
+    .ingress_admission_fire_s1     (ingress_admission_fire_s1),
     .admission_ingress_write_s1    (admission_ingress_write_s1),
     .admission_ingress_drop_s1     (admission_ingress_drop_s1),
     .queue_free_entries            (queue_free_entries),
@@ -246,5 +299,7 @@ bind mlw_admission mlw_admission_checker #(
     .pending_frames_q              (pending_frames_q),
     .total_pending_frames_q        (total_pending_frames_q),
     .fifo_slots_q                  (fifo_slots_q),
+    .shared_rest_q                 (shared_rest_q),
+    .reserved_rest_q               (reserved_rest_q),
     .promised_cells                (promised_cells)
 );

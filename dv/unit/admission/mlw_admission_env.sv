@@ -112,6 +112,7 @@ module mlw_admission_env
   int error_percent;
   int multicast_percent;
   int protected_percent;
+  int frame_cells_min;
   int frame_cells_max;
   int reserve_write_percent;
   int reserve_max;
@@ -227,6 +228,7 @@ module mlw_admission_env
     error_percent = 3;
     multicast_percent = 20;
     protected_percent = 15;
+    frame_cells_min = 1;
     frame_cells_max = (NUM_CELLS >= 1024) ? 32 : 6;
     reserve_write_percent = 1;
     reserve_max = (NUM_CELLS >= 1024) ? 64 : 4;
@@ -291,6 +293,18 @@ module mlw_admission_env
         drain_percent = 3;
         preload_cells = NUM_CELLS - NUM_CELLS / 16;
       end
+      "tail_drop_full": begin
+        pushout_enable_start = 0;
+        reserve_write_percent = 0;
+        reserve_max = 0;
+        load_percent = 80;
+        drain_percent = 5;
+        protected_percent = 50;
+        multicast_percent = 10;
+        error_percent = 0;
+        frame_cells_min = frame_cells_max;
+        preload_cells = NUM_CELLS - NUM_CELLS / 8;
+      end
       "pushout": begin
         load_percent = 80;
         drain_percent = 20;
@@ -330,11 +344,25 @@ module mlw_admission_env
   endfunction
 
   // SURROUNDINGS
+  // Frame ids stand for first cells, so an id is never handed out while a frame still holds it.
+  function automatic int take_frame_id();
+    int id;
+    bit taken;
+    do begin
+      id = next_frame_id;
+      next_frame_id = (next_frame_id + 1) % (1 << CELL_W);
+      taken = frame_table.exists(id);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_id[port] == id) taken = 1;
+      end
+    end while (taken);
+    return id;
+  endfunction
+
   function automatic void new_frame(int port);
-    port_cells[port] = $urandom_range(frame_cells_max, 1);
+    port_cells[port] = $urandom_range(frame_cells_max, frame_cells_min);
     port_sent[port] = 0;
-    port_id[port] = next_frame_id;
-    next_frame_id = (next_frame_id + 1) % NUM_CELLS;
+    port_id[port] = take_frame_id();
     port_class[port] = chance(protected_percent) ? PROTECTED : $urandom_range(PROTECTED, 0);
     if (hot_queues > 0 && chance(70)) begin
       port_destinations[port] = 16'(1) << $urandom_range(NUM_PORTS - 1, 0) % 2;
@@ -381,20 +409,20 @@ module mlw_admission_env
     while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
       int queue = $urandom_range(NUM_QUEUES - 1, 0);
       int cells = $urandom_range(frame_cells_max, 1);
+      int id = take_frame_id();
       if (queue % NUM_CLASSES == PROTECTED) queue--;
       if (cells > free_cells) cells = free_cells;
-      frame_table[next_frame_id] = '{
+      frame_table[id] = '{
           cells: cells,
           planned: 1,
           released: 0,
           charge_target: 0,
           charge_cells: 0
       };
-      queue_list[queue].push_back('{id: next_frame_id, cells: cells, multicast: 0});
+      queue_list[queue].push_back('{id: id, cells: cells, multicast: 0});
       queue_cells[queue] += cells;
       entries_in_queues++;
       free_cells -= cells;
-      next_frame_id = (next_frame_id + 1) % NUM_CELLS;
     end
     model.reset();
   endfunction
@@ -759,7 +787,8 @@ module mlw_admission_env
     $display("  max by append %0d removal %0d runner %0d scan %0d, runner changes %0d,",
              model.count_max_by_append, model.count_max_by_removal, model.count_max_by_runner,
              model.count_max_by_scan, model.count_runner_changes);
-    $display("  rewrites %0d, stable checks %0d", same_cycle_rewrites, stable_checks);
+    $display("  rewrites %0d, stable checks %0d, owed reserve taken %0d", same_cycle_rewrites,
+             stable_checks, model.count_owed_taken);
     case (kind)
       "refusal": begin
         if (model.count_refused_limit == 0) missing = "limit refusal";
@@ -774,8 +803,11 @@ module mlw_admission_env
         if (model.count_first_refused_shared == 0) missing = "first cell refused";
         if (model.count_cut == 0) missing = "frame cut";
       end
-      "tail_drop", "tail_drop_reserve": begin
+      "tail_drop", "tail_drop_reserve", "tail_drop_full": begin
         if (model.count_tail_refused == 0) missing = "tail-drop refusal";
+        if (kind == "tail_drop_full" && model.count_owed_taken == 0) begin
+          missing = "reserve owed to an exempt frame taken by another frame";
+        end
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
       end
       "pushout": begin

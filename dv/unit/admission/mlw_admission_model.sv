@@ -69,6 +69,7 @@ class mlw_admission_model #(
   // STATE
   bit frame_active[NUM_PORTS];
   bit frame_in_reserve[NUM_PORTS];
+  bit frame_exempt[NUM_PORTS];
   int frame_class[NUM_PORTS];
   bit [15:0] frame_copies[NUM_PORTS];
   int frame_charge_queue[NUM_PORTS];
@@ -82,6 +83,8 @@ class mlw_admission_model #(
   int held_cells_history[2];
   int held_entries_history[2];
   int cells_returned_history[2];
+  int cells_charged_history[2];
+  int cycles_since_reset;
   int entries_returned_history[2];
   bit request_valid;
   int request_queue;
@@ -101,10 +104,13 @@ class mlw_admission_model #(
   int key[NUM_QUEUES];
   int shared_free;
   int shared_entries;
+  int slot_shared_free;
+  int slot_shared_entries;
   int free_entries;
   bit [15:0] accepted;
   bit [15:0] refused;
   bit in_reserve_first;
+  bit exempt_first;
   int charge_first;
   bit charge_now;
   bit want;
@@ -119,6 +125,7 @@ class mlw_admission_model #(
   bit cycle_tail_refused;
   bit cycle_first_refused_shared;
   bit cycle_reserve_exhausted;
+  bit cycle_owed_taken;
   bit cycle_cut;
   int cycle_max_cause;
   bit cycle_runner_change;
@@ -129,6 +136,7 @@ class mlw_admission_model #(
   int count_first_refused_shared;
   int count_charged_cells;
   int count_reserve_exhausted;
+  int count_owed_taken;
   int count_cut;
   int count_issued;
   int count_done;
@@ -148,6 +156,7 @@ class mlw_admission_model #(
     foreach (frame_active[port]) begin
       frame_active[port] = 0;
       frame_in_reserve[port] = 0;
+      frame_exempt[port] = 0;
       frame_class[port] = 0;
       frame_copies[port] = '0;
       frame_charge_queue[port] = 0;
@@ -166,6 +175,8 @@ class mlw_admission_model #(
     held_cells_history = '{0, 0};
     held_entries_history = '{0, 0};
     cells_returned_history = '{0, 0};
+    cells_charged_history = '{0, 0};
+    cycles_since_reset = 0;
     entries_returned_history = '{0, 0};
     request_valid = 0;
     request_queue = 0;
@@ -209,13 +220,15 @@ class mlw_admission_model #(
         key[queue] = length[queue] - reserve[queue];
       end
     end
-    held_cells_bound = held_cells_history[1] + cells_returned_history[0] +
-        cells_returned_history[1];
+    held_cells_bound = positive(held_cells_history[1] + cells_returned_history[0] +
+        cells_returned_history[1] - cells_charged_history[0] - cells_charged_history[1]);
     held_entries_bound = held_entries_history[1] + entries_returned_history[0] +
         entries_returned_history[1] + REMOVAL_ALLOWANCE;
     free_entries = positive(queue_free_entries - total_pending_frames);
     shared_free = positive(free_cells - held_cells_bound);
     shared_entries = positive(free_entries - held_entries_bound);
+    slot_shared_free = (cycles_since_reset >= 2) ? shared_free : 0;
+    slot_shared_entries = (cycles_since_reset >= 2) ? shared_entries : 0;
     expect_held_cells = saturate(held_cells_history[1]);
     expect_held_entries = saturate(held_entries_history[1]);
 
@@ -276,6 +289,24 @@ class mlw_admission_model #(
         promises.size() + 2 <= PROMISE_DEPTH;
   endfunction
 
+  // Rest of a maximum frame still owed to the charge queue (exempt frames) or still to be
+  // covered by shared free (other frames, whose charged cells count as taken from shared)
+  function int rest_of(int port);
+    if (frame_exempt[port]) return FRAME_CELLS - frame_written[port];
+    return FRAME_CELLS - frame_written[port] + frame_charged[port];
+  endfunction
+
+  function int room_of(int charge_queue);
+    int room = reserve[charge_queue] - used[charge_queue];
+    for (int other = 0; other < NUM_PORTS; other++) begin
+      if (frame_active[other] && frame_exempt[other] && frame_charge_queue[other] == charge_queue)
+      begin
+        room -= rest_of(other);
+      end
+    end
+    return room;
+  endfunction
+
   // WRITE SLOT
   function void evaluate_slot();
     int cls = slot_class;
@@ -293,6 +324,7 @@ class mlw_admission_model #(
     cycle_tail_refused = 0;
     cycle_first_refused_shared = 0;
     cycle_reserve_exhausted = 0;
+    cycle_owed_taken = 0;
     cycle_cut = 0;
     fifo_room = fifo_slots[(cls==PROTECTED)?1 : 0] < FIFO_DEPTH;
     candidate = '0;
@@ -317,7 +349,7 @@ class mlw_admission_model #(
     for (int destination = 0; destination < NUM_PORTS; destination++) begin
       if (candidate[destination]) begin
         if (rank_all < free_entries &&
-            (reserved_entry[destination] || rank_outside < shared_entries)) begin
+            (reserved_entry[destination] || rank_outside < slot_shared_entries)) begin
           accepted[destination] = 1;
         end else begin
           cycle_refused_entries++;
@@ -339,6 +371,8 @@ class mlw_admission_model #(
       end
     end
 
+    exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS;
+
     expect_write = 0;
     charge_now   = 0;
     if (slot_error) begin
@@ -346,33 +380,29 @@ class mlw_admission_model #(
     end else if (slot_first) begin
       if (accepted == 0) begin
         expect_write = 0;
-      end else if (in_reserve_first) begin
+      end else if (in_reserve_first && (pushout_enable || exempt_first)) begin
         expect_write = free_cells > 0;
         charge_now   = expect_write;
-      end else if (shared_free > 0) begin
-        if (pushout_enable) begin
-          expect_write = shared_free > HEADROOM_CELLS || key[expect_max_queue] > 0;
-        end else begin
-          int need = FRAME_CELLS;
-          for (int other = 0; other < NUM_PORTS; other++) begin
-            if (frame_active[other] && !(frame_in_reserve[other] &&
-                reserve[frame_charge_queue[other]] - used[frame_charge_queue[other]] >= FRAME_CELLS))
-            begin
-              need += FRAME_CELLS - frame_written[other];
-            end
-          end
-          expect_write = shared_free >= need;
-          cycle_tail_refused = !expect_write;
+      end else if (!pushout_enable) begin
+        int need = FRAME_CELLS;
+        for (int other = 0; other < NUM_PORTS; other++) begin
+          if (frame_active[other] && !frame_exempt[other]) need += rest_of(other);
         end
+        expect_write = slot_shared_free > 0 && slot_shared_free >= need;
+        charge_now = expect_write && in_reserve_first;
+        cycle_tail_refused = !expect_write;
+      end else if (slot_shared_free > 0) begin
+        expect_write = slot_shared_free > HEADROOM_CELLS || key[expect_max_queue] > 0;
       end
       cycle_first_refused_shared = !expect_write && accepted != 0;
     end else if (frame_active[port]) begin
       if (frame_in_reserve[port] && used[frame_charge_queue[port]] <
           reserve[frame_charge_queue[port]] && free_cells > 0) begin
         expect_write = 1;
-        charge_now   = 1;
+        charge_now = 1;
+        cycle_owed_taken = !frame_exempt[port] && room_of(frame_charge_queue[port]) <= 0;
       end else begin
-        expect_write = shared_free > 0;
+        expect_write = slot_shared_free > 0;
         cycle_reserve_exhausted = frame_in_reserve[port];
       end
       cycle_cut = !expect_write;
@@ -420,6 +450,7 @@ class mlw_admission_model #(
     bit [15:0] copies = slot_first ? accepted : frame_copies[port];
     int cls = slot_first ? slot_class : frame_class[port];
     int cells_returned = 0;
+    int cells_charged = 0;
     int entries_returned = 0;
     int held_cells_now = 0;
     int held_entries_now = 0;
@@ -435,6 +466,7 @@ class mlw_admission_model #(
         count_first_refused_shared += cycle_first_refused_shared;
       end else begin
         count_reserve_exhausted += cycle_reserve_exhausted && expect_write;
+        count_owed_taken += cycle_owed_taken && expect_write;
         count_cut += cycle_cut;
       end
     end
@@ -469,12 +501,14 @@ class mlw_admission_model #(
       end
       if (charge_now) begin
         used[expect_charge_queue]++;
+        cells_charged++;
         count_charged_cells++;
       end
       if (slot_first) begin
         total_pending_frames += ones(accepted);
         fifo_slots[(cls==PROTECTED)?1 : 0]++;
         frame_in_reserve[port] = in_reserve_first;
+        frame_exempt[port] = exempt_first;
         frame_class[port] = cls;
         frame_copies[port] = accepted;
         frame_charge_queue[port] = charge_first;
@@ -510,8 +544,11 @@ class mlw_admission_model #(
       used[free_charge_target] -= free_charge_cells;
       cells_returned += free_charge_cells;
     end
-    cells_returned_history[1]   = cells_returned_history[0];
-    cells_returned_history[0]   = cells_returned;
+    cells_returned_history[1] = cells_returned_history[0];
+    cells_returned_history[0] = cells_returned;
+    cells_charged_history[1]  = cells_charged_history[0];
+    cells_charged_history[0]  = cells_charged;
+    if (cycles_since_reset < 2) cycles_since_reset++;
     entries_returned_history[1] = entries_returned_history[0];
     entries_returned_history[0] = entries_returned;
 
