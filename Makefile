@@ -72,6 +72,27 @@ test:
 mutants:
 	@python3 scripts/run_mutants.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(MUTANT),--id $(MUTANT))
 
+# FORMAL
+# Proofs run in parallel, and one counts only when sby reports PASS within the time limit.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_TIMEOUT ?= 540
+
+.PHONY: formal
+
+formal:
+	@test -n "$(if $(PROOF),$(PROOF),$(FORMAL_PROOFS))" || { echo "FAIL    formal (no proofs in formal/)"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(if $(PROOF),$(PROOF),$(FORMAL_PROOFS)) | xargs -n 1 -P $(JOBS) bash -c ' \
+	  proof=$$1; work=$(abspath $(BUILD))/formal/$$proof; started=$$SECONDS; \
+	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$proof.sby) > $$work.log 2>&1; code=$$?; \
+	  status=$$(cut -d " " -f 1 $$work/status 2>/dev/null); \
+	  if [ $$code -eq 124 ]; then status=TIMEOUT; fi; \
+	  if [ $$code -eq 0 ] && [ "$$status" = PASS ]; then \
+	    echo "PASS    formal $$proof ($$((SECONDS - started)) s)"; \
+	  else \
+	    echo "FAIL    formal $$proof ($${status:-no status}, see $$work.log)"; exit 1; \
+	  fi' _
+
 # SYNTHESIS
 SYNTH_VARIANTS ?= v16 v8
 
