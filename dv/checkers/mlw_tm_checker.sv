@@ -32,6 +32,7 @@ module mlw_tm_checker
   cell_id_t shadow_link[NUM_CELLS];
   int unsigned used_cells;
   int unsigned violations;
+  bit armed;  // set by the first reset, because the state before it is random
 
   function automatic int unsigned free_chain(chain_t chain, string source);
     cell_id_t current;
@@ -60,11 +61,12 @@ module mlw_tm_checker
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      armed = 1'b1;
       for (int unsigned index = 0; index < NUM_CELLS; index++) begin
         in_use[index] = 1'b0;
       end
       used_cells = 0;
-    end else begin
+    end else if (armed) begin
       if (ingress_buffer_chain_valid_s1) begin
         used_cells -= free_chain(ingress_buffer_chain_s1, "write-slot");
       end
@@ -89,7 +91,7 @@ module mlw_tm_checker
   // Checked on the falling edge, after the shadow and the free count have both taken the
   // rising edge's updates.
   always @(negedge clk) begin
-    if (rst_n && (int'(buffer_free_cells) + used_cells != NUM_CELLS)) begin
+    if (armed && rst_n && (int'(buffer_free_cells) + used_cells != NUM_CELLS)) begin
       $error("cell conservation: free %0d + in use %0d != %0d", buffer_free_cells, used_cells,
              NUM_CELLS);
       violations++;
@@ -109,7 +111,7 @@ module mlw_tm_checker
   end
 
   property entries_conserved;
-    @(posedge clk) disable iff (!rst_n) int'(queue_free_entries) + queued_frames <= NUM_CELLS;
+    @(posedge clk) disable iff (!rst_n || !armed) int'(queue_free_entries) + queued_frames <= NUM_CELLS;
   endproperty
   assert_entries_conserved :
   assert property (entries_conserved);

@@ -1,0 +1,800 @@
+package mlw_ref_model_pkg;
+
+  // REGISTER MAP
+  localparam int REG_ID = 'h0000;
+  localparam int REG_BUILD = 'h0004;
+  localparam int REG_CONTROL = 'h0008;
+  localparam int REG_FREE_CELLS = 'h0010;
+  localparam int REG_FREE_ENTRIES = 'h0014;
+  localparam int REG_HELD_CELLS = 'h0018;
+  localparam int REG_HELD_ENTRIES = 'h001C;
+  localparam int REG_MAX_QUEUE = 'h0020;
+  localparam int REG_CLASS_LIMIT = 'h0040;
+  localparam int REG_QUANTUM = 'h0080;
+  localparam int REG_RESERVE = 'h0400;
+  localparam int REG_DROP_COUNT = 'h0800;
+  localparam int REG_PUSHOUT_COUNT = 'h0C00;
+  localparam int REG_WATERMARK = 'h1000;
+  localparam int REG_PORT_BASE = 'h2000;
+  localparam int REG_PORT_STRIDE = 32;
+  localparam int REG_RX_FRAMES = 'h0;
+  localparam int REG_TX_FRAMES = 'h4;
+  localparam int REG_ERROR_DEST = 'h8;
+  localparam int REG_ERROR_LENGTH = 'hC;
+  localparam int REG_ERROR_KEEP = 'h10;
+  localparam int ID_VALUE = 'h4D4C_5701;
+  localparam int COUNT_MASK = 'h1FFF;
+
+  // ADMISSION CONSTANTS
+  localparam int MAX_FRAME_CELLS = 32;
+
+  typedef enum int {
+    EV_INGRESS_CELL,
+    EV_EGRESS_FIRST,
+    EV_EGRESS_CELL,
+    EV_EGRESS_LAST,
+    EV_CONFIG,
+    EV_CHECK,
+    EV_RESET
+  } mlw_event_kind_e;
+
+  typedef enum int {
+    VICTIM_EXACT,
+    VICTIM_QUASI
+  } mlw_victim_mode_e;
+
+  typedef enum int {
+    FRAME_ARRIVING,
+    FRAME_STORED,
+    FRAME_DROPPED,
+    FRAME_ERRORED
+  } mlw_frame_state_e;
+
+  // One event seen at the ports, in cycle order
+  class mlw_model_event;
+    mlw_event_kind_e kind;
+    longint cycle;
+    int port;
+    longint frame;
+    int class_id;
+    int dest;
+    int cell_index;
+    bit last;
+    bit error;
+    int addr;
+    int data;
+  endclass
+
+  class mlw_model_frame;
+    longint key;
+    int port;
+    int class_id;
+    int dest;
+    mlw_frame_state_e state;
+    int copy_mask;
+    int charge_queue;
+    bit within_reserve;
+    bit exempt;  // tail drop: admitted on its charge queue's room
+    int cells_written;
+    bit charged[$];
+    int queued_mask;  // egress ports whose copy is still queued
+    int copy_read[int];  // egress port to cells read, while that copy is sent
+    int cells_freed;
+    string note;  // state at the first-cell decision
+  endclass
+
+  class mlw_model_queue;
+    mlw_model_frame items[$];
+  endclass
+
+  class mlw_ref_model;
+    int num_ports;
+    int num_classes;
+    int num_cells;
+    int num_queues;
+    mlw_victim_mode_e victim_mode;
+
+    // Follow the frames seen at egress wherever timing leaves the decision open.
+    bit follow_observed;
+
+    int cell_headroom;
+    int entry_headroom;
+    int observed[longint];
+
+    // Largest gap between the ports' view and the block's own state
+    int cell_margin;
+    int tail_margin;
+    int length_margin;
+    int entry_margin;
+    int used_margin;
+    int room_margin;
+
+    // CONFIGURATION
+    bit pushout_enable;
+    int reserve[];
+    int class_limit[];
+
+    // ACCOUNTING
+    int free_cells;
+    int queued_entries;
+    int promised_entries;
+    int len[];
+    int frames[];
+    int pending[];
+    int pending_frames[];
+    int used[];
+    mlw_model_queue queues[];
+    mlw_model_frame frame_table[longint];
+    mlw_model_frame arriving[$];
+
+    // QUASI-LONGEST QUEUE
+    int max_queue;
+    int runner_up;
+    int scan_pointer;
+    int sweep_best;
+    longint now;
+
+    // RESULTS
+    int drop_count[];
+    int pushout_count[];
+    int decisions;
+    int uncertain_decisions;
+    int uncertain_first;
+    int dropped_copies;
+    int pushouts;
+    real victim_ratio_sum;
+    int victim_ratio_count;
+    int checks_done;
+    string failures[$];
+
+    function new(int ports, int classes, int cells, mlw_victim_mode_e mode);
+      num_ports = ports;
+      num_classes = classes;
+      num_cells = cells;
+      num_queues = ports * classes;
+      victim_mode = mode;
+      follow_observed = 1'b1;
+      cell_margin = 3 * ports + 8;
+      tail_margin = 2 * MAX_FRAME_CELLS + 2 * ports;
+      length_margin = MAX_FRAME_CELLS + 8;
+      entry_margin = 2 * ports;
+      used_margin = 4;
+      room_margin = used_margin + MAX_FRAME_CELLS;
+      cell_headroom = (cells / 4 < 32) ? cells / 4 : 32;
+      entry_headroom = 2 * ports;
+      reserve = new[num_queues];
+      class_limit = new[num_classes];
+      len = new[num_queues];
+      frames = new[num_queues];
+      pending = new[num_queues];
+      pending_frames = new[num_queues];
+      used = new[num_queues];
+      queues = new[num_queues];
+      drop_count = new[num_queues];
+      pushout_count = new[num_queues];
+      foreach (queues[q]) queues[q] = new();
+      reset_config();
+      reset_state();
+    endfunction
+
+    function void reset_config();
+      pushout_enable = 1'b1;
+      foreach (reserve[q]) reserve[q] = is_protected(q) ? num_cells / (8 * num_ports) : 0;
+      foreach (class_limit[c]) class_limit[c] = num_cells;
+    endfunction
+
+    function void reset_state();
+      free_cells = num_cells;
+      queued_entries = 0;
+      promised_entries = 0;
+      foreach (len[q]) begin
+        len[q] = 0;
+        frames[q] = 0;
+        pending[q] = 0;
+        pending_frames[q] = 0;
+        used[q] = 0;
+        queues[q].items.delete();
+      end
+      frame_table.delete();
+      arriving.delete();
+      max_queue = 0;
+      runner_up = 0;
+      scan_pointer = 0;
+      sweep_best = -1;
+    endfunction
+
+    function void clear_results();
+      foreach (drop_count[q]) begin
+        drop_count[q] = 0;
+        pushout_count[q] = 0;
+      end
+      decisions = 0;
+      uncertain_decisions = 0;
+      uncertain_first = 0;
+      dropped_copies = 0;
+      pushouts = 0;
+      victim_ratio_sum = 0.0;
+      victim_ratio_count = 0;
+      checks_done = 0;
+      failures.delete();
+    endfunction
+
+    // TERMS
+    function bit is_protected(int q);
+      return (q % num_classes) == num_classes - 1;
+    endfunction
+
+    function int queue_of(int port, int class_id);
+      return port * num_classes + class_id;
+    endfunction
+
+    function int head_cells(int q);
+      if (queues[q].items.size() == 0) return 0;
+      return queues[q].items[0].cells_written;
+    endfunction
+
+    function int key_of(int q, int extra);
+      int length;
+      if (is_protected(q) || queues[q].items.size() == 0) return 0;
+      length = len[q] + extra;
+      if (length - head_cells(q) < reserve[q]) return 0;
+      return length - reserve[q];
+    endfunction
+
+    function int exact_max(int extra);
+      int best = 0;
+      for (int q = 1; q < num_queues; q++) if (key_of(q, extra) > key_of(best, extra)) best = q;
+      return best;
+    endfunction
+
+    function int victim_queue();
+      return (victim_mode == VICTIM_EXACT) ? exact_max(0) : max_queue;
+    endfunction
+
+    function int held_cells();
+      int sum = 0;
+      foreach (reserve[q]) if (reserve[q] > used[q]) sum += reserve[q] - used[q];
+      return sum;
+    endfunction
+
+    function int held_entries();
+      int sum = 0;
+      foreach (reserve[q]) begin
+        if (reserve[q] > frames[q] + pending_frames[q])
+          sum += reserve[q] - frames[q] - pending_frames[q];
+      end
+      return sum;
+    endfunction
+
+    function int free_entries();
+      return num_cells - queued_entries - promised_entries;
+    endfunction
+
+    function int shared_free();
+      int value = free_cells - held_cells();
+      return (value > 0) ? value : 0;
+    endfunction
+
+    function int shared_entries();
+      int value = free_entries() - held_entries();
+      return (value > 0) ? value : 0;
+    endfunction
+
+    function int clamp(int value, int low, int high);
+      if (value < low) return low;
+      if (value > high) return high;
+      return value;
+    endfunction
+
+    // Cells still owed to frames in flight under tail drop
+    function int frame_rest(mlw_model_frame f);
+      return (f.cells_written < MAX_FRAME_CELLS) ? MAX_FRAME_CELLS - f.cells_written : 0;
+    endfunction
+
+    function int tail_rest();
+      int sum = 0;
+      foreach (arriving[i]) if (!arriving[i].exempt) sum += frame_rest(arriving[i]);
+      return sum;
+    endfunction
+
+    function int reserve_room(int q);
+      int room = reserve[q] - used[q];
+      foreach (arriving[i]) begin
+        if (arriving[i].exempt && arriving[i].charge_queue == q) room -= frame_rest(arriving[i]);
+      end
+      return room;
+    endfunction
+
+    // ADMISSION
+    // The bias moves every quantity that timing can blur by its margin: -1 is the strictest
+    // view of the block's state, +1 the most lenient and 0 the model's own.
+    function void evaluate_first(mlw_model_frame f, int bias, output int mask, output bit write,
+                                 output bit exempt);
+      int free_view = clamp(free_cells + bias * cell_margin, 0, num_cells);
+      int shared_view = clamp(free_view - held_cells(), 0, num_cells);
+      int entries_view = clamp(free_entries() + bias * entry_margin, 0, num_cells);
+      int shared_entries_view = clamp(entries_view - held_entries(), 0, num_cells);
+      int rest_view = clamp(tail_rest() - bias * tail_margin, 0, num_cells);
+      int max_key_view = key_of(exact_max(bias * length_margin), bias * length_margin);
+      int taken = 0;
+      bit inside_reserve = 1'b1;
+      int charge_queue = -1;
+      mask   = 0;
+      write  = 1'b0;
+      exempt = 1'b0;
+
+      // Copy mask, ranked by destination port, each accepted copy taking one entry
+      for (int p = 0; p < num_ports; p++) begin
+        int q;
+        int length_view;
+        bit outside;
+        bit refuse = 1'b0;
+        if (!f.dest[p]) continue;
+        q = queue_of(p, f.class_id);
+        length_view = (len[q] - bias * length_margin > 0) ? len[q] - bias * length_margin : 0;
+        if (length_view + pending[q] >= class_limit[f.class_id]) refuse = 1'b1;
+        outside = frames[q] + pending_frames[q] >= reserve[q];
+        if (entries_view - taken <= 0 || (outside && shared_entries_view - taken <= 0))
+          refuse = 1'b1;
+        if (!refuse) begin
+          mask |= 1 << p;
+          taken++;
+        end
+      end
+      if (mask == 0) return;
+
+      // Reserve and charge queue
+      for (int p = 0; p < num_ports; p++) begin
+        int q;
+        if (!mask[p]) continue;
+        q = queue_of(p, f.class_id);
+        if (charge_queue < 0) charge_queue = q;
+        if (!reserve_open(q, bias)) inside_reserve = 1'b0;
+      end
+
+      // Pushout mode: the reserve path needs no first-cell check
+      if (pushout_enable) begin
+        if (inside_reserve && reserve_open(charge_queue, bias) && free_view > 0) write = 1'b1;
+        else write = shared_view > 0 && (shared_view > cell_headroom || max_key_view > 0);
+        return;
+      end
+
+      // Tail-drop mode: exempt on the charge queue's room, or covered by shared free
+      if (inside_reserve && free_view > 0 && reserve_room(
+              charge_queue
+          ) + bias * room_margin >= MAX_FRAME_CELLS) begin
+        write  = 1'b1;
+        exempt = 1'b1;
+        return;
+      end
+      write = shared_view > 0 && shared_view >= MAX_FRAME_CELLS + rest_view;
+    endfunction
+
+    function bit reserve_open(int q, int bias);
+      int used_view;
+      if (reserve[q] == 0) return 1'b0;
+      used_view = used[q] - bias * used_margin;
+      return used_view < reserve[q];
+    endfunction
+
+    function bit evaluate_cell(mlw_model_frame f, int bias);
+      int free_view = clamp(free_cells + bias * cell_margin, 0, num_cells);
+      int shared_view = clamp(free_view - held_cells(), 0, num_cells);
+      if (f.within_reserve && reserve_open(f.charge_queue, bias) && free_view > 0) return 1'b1;
+      return shared_view > 0;
+    endfunction
+
+    function void write_cell(mlw_model_frame f);
+      bit charge;
+      charge = f.within_reserve && used[f.charge_queue] < reserve[f.charge_queue] && free_cells > 0;
+      f.charged.push_back(charge);
+      if (charge) used[f.charge_queue]++;
+      f.cells_written++;
+      free_cells--;
+      for (int p = 0; p < num_ports; p++) if (f.copy_mask[p]) pending[queue_of(p, f.class_id)]++;
+    endfunction
+
+    function void count_drops(mlw_model_frame f, int mask);
+      for (int p = 0; p < num_ports; p++) begin
+        if (!mask[p]) continue;
+        drop_count[queue_of(p, f.class_id)]++;
+        dropped_copies++;
+      end
+    endfunction
+
+    // Give back the cells of a frame that leaves before its last cell
+    function void abandon(mlw_model_frame f);
+      free_cells += f.cells_written;
+      foreach (f.charged[i]) if (f.charged[i]) used[f.charge_queue]--;
+      for (int p = 0; p < num_ports; p++) begin
+        int q;
+        if (!f.copy_mask[p]) continue;
+        q = queue_of(p, f.class_id);
+        pending[q] -= f.cells_written;
+        pending_frames[q]--;
+        promised_entries--;
+      end
+      foreach (arriving[i]) begin
+        if (arriving[i] == f) begin
+          arriving.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    function int seen_mask(longint key);
+      return observed.exists(key) ? observed[key] : 0;
+    endfunction
+
+    function string frame_name(longint key);
+      return $sformatf("frame %0d:%0d", int'(key >> 32), int'(key[31:0]));
+    endfunction
+
+    function void first_cell(mlw_model_event event_in);
+      mlw_model_frame f = new();
+      int mask_strict, mask_loose, mask;
+      bit write_strict, write_loose, write;
+      bit exempt_strict, exempt_loose, exempt;
+      int seen;
+      f.key = event_in.frame;
+      f.port = event_in.port;
+      f.class_id = event_in.class_id;
+      f.dest = event_in.dest;
+      f.charge_queue = -1;
+      frame_table[f.key] = f;
+      if (event_in.error) begin
+        f.state = FRAME_ERRORED;
+        return;
+      end
+
+      evaluate_first(f, -1, mask_strict, write_strict, exempt_strict);
+      evaluate_first(f, 1, mask_loose, write_loose, exempt_loose);
+      evaluate_first(f, 0, mask, write, exempt);
+      decisions++;
+      seen = seen_mask(f.key);
+      f.note = $sformatf(
+          "class %0d dest %0h at cycle %0d: free %0d, held %0d, shared free %0d, largest key %0d, %s%s, copy mask %0h or %0h",
+          f.class_id,
+          f.dest,
+          event_in.cycle,
+          free_cells,
+          held_cells(),
+          shared_free(),
+          key_of(
+              exact_max(0), 0
+          ),
+          pushout_enable ? "pushout" : "tail drop",
+          (write_strict != write_loose || mask_strict != mask_loose) ? ", within margin" : "",
+          write_strict ? mask_strict : 0,
+          write_loose ? mask_loose : 0
+      );
+      if (mask_strict != mask_loose || write_strict != write_loose) begin
+        uncertain_decisions++;
+        uncertain_first++;
+        if (follow_observed) begin
+          mask = mask_strict | (mask_loose & seen);
+          if (write_strict != write_loose) write = (seen != 0);
+        end
+      end
+
+      if (mask == 0 || !write) begin
+        f.state = FRAME_DROPPED;
+        count_drops(f, f.dest);
+        return;
+      end
+      count_drops(f, f.dest & ~mask);
+      f.state = FRAME_ARRIVING;
+      f.copy_mask = mask;
+      f.exempt = exempt;
+      f.within_reserve = 1'b1;
+      for (int p = 0; p < num_ports; p++) begin
+        int q;
+        if (!mask[p]) continue;
+        q = queue_of(p, f.class_id);
+        if (f.charge_queue < 0) f.charge_queue = q;
+        if (used[q] >= reserve[q]) f.within_reserve = 1'b0;
+        pending_frames[q]++;
+        promised_entries++;
+      end
+      arriving.push_back(f);
+      write_cell(f);
+      if (event_in.last) append(f);
+    endfunction
+
+    function void later_cell(mlw_model_frame f, mlw_model_event event_in);
+      bit write_strict, write_loose, write;
+      if (f.state != FRAME_ARRIVING) return;
+      if (event_in.error) begin
+        abandon(f);
+        f.state = FRAME_ERRORED;
+        return;
+      end
+      write_strict = evaluate_cell(f, -1);
+      write_loose = evaluate_cell(f, 1);
+      write = evaluate_cell(f, 0);
+      if (write_strict != write_loose) begin
+        uncertain_decisions++;
+        if (follow_observed) write = (seen_mask(f.key) != 0);
+      end
+      if (!write) begin
+        abandon(f);
+        count_drops(f, f.copy_mask);
+        f.state = FRAME_DROPPED;
+        return;
+      end
+      write_cell(f);
+      if (event_in.last) append(f);
+    endfunction
+
+    function void append(mlw_model_frame f);
+      foreach (arriving[i]) begin
+        if (arriving[i] == f) begin
+          arriving.delete(i);
+          break;
+        end
+      end
+      f.state = FRAME_STORED;
+      for (int p = 0; p < num_ports; p++) begin
+        int q;
+        if (!f.copy_mask[p]) continue;
+        q = queue_of(p, f.class_id);
+        queues[q].items.push_back(f);
+        len[q] += f.cells_written;
+        frames[q]++;
+        pending[q] -= f.cells_written;
+        pending_frames[q]--;
+        promised_entries--;
+        queued_entries++;
+        f.queued_mask |= 1 << p;
+        if (key_of(q, 0) > key_of(max_queue, 0)) max_queue = q;
+      end
+    endfunction
+
+    // Remove one copy from its queue, wherever it stands
+    function bit unlink(mlw_model_frame f, int port);
+      int q = queue_of(port, f.class_id);
+      if (!f.queued_mask[port]) return 1'b0;
+      foreach (queues[q].items[i]) begin
+        if (queues[q].items[i] == f) begin
+          queues[q].items.delete(i);
+          break;
+        end
+      end
+      len[q] -= f.cells_written;
+      frames[q]--;
+      queued_entries--;
+      f.queued_mask &= ~(1 << port);
+      after_removal(q);
+      return 1'b1;
+    endfunction
+
+    function void release_cells(mlw_model_frame f);
+      int limit = f.cells_written;
+      if (f.queued_mask != 0) limit = 0;
+      foreach (f.copy_read[p]) if (f.copy_read[p] < limit) limit = f.copy_read[p];
+      while (f.cells_freed < limit) begin
+        free_cells++;
+        if (f.charged[f.cells_freed]) used[f.charge_queue]--;
+        f.cells_freed++;
+      end
+    endfunction
+
+    // MAX TRACKING
+    function void after_removal(int q);
+      if (q == max_queue && key_of(runner_up, 0) > key_of(q, 0)) max_queue = runner_up;
+      else if (key_of(q, 0) > key_of(max_queue, 0)) max_queue = q;
+    endfunction
+
+    function void scan_step();
+      int s = scan_pointer;
+      if (key_of(s, 0) > key_of(max_queue, 0)) max_queue = s;
+      if (s != max_queue && (sweep_best < 0 || key_of(s, 0) > key_of(sweep_best, 0)))
+        sweep_best = s;
+      scan_pointer = (s + 1) % num_queues;
+      if (scan_pointer == 0) begin
+        runner_up  = (sweep_best < 0) ? 0 : sweep_best;
+        sweep_best = -1;
+      end
+    endfunction
+
+    // Far from the pushout region the scan has long settled, so Max is taken as exact there.
+    function void advance(longint cycle);
+      longint steps = cycle - now;
+      if (steps < 0) steps = 0;
+      now = cycle;
+      if (victim_mode == VICTIM_EXACT) return;
+      if (shared_free() > 4 * cell_headroom) begin
+        max_queue = exact_max(0);
+        return;
+      end
+      if (steps > 2 * num_queues) steps = 2 * num_queues;
+      for (longint i = 0; i < steps; i++) scan_step();
+    endfunction
+
+    // PUSHOUT
+    function void run_pushout();
+      for (int guard = 0; guard < num_cells; guard++) begin
+        int victim;
+        int longest;
+        mlw_model_frame f;
+        if (!pushout_enable) return;
+        victim = victim_queue();
+        if (key_of(victim, 0) <= 0) return;
+        if (shared_free() > cell_headroom && shared_entries() > entry_headroom) return;
+        longest = len[exact_max(0)];
+        victim_ratio_sum += (longest > 0) ? real'(len[victim]) / real'(longest) : 1.0;
+        victim_ratio_count++;
+        f = queues[victim].items[0];
+        void'(unlink(f, victim / num_classes));
+        pushout_count[victim]++;
+        pushouts++;
+        release_cells(f);
+      end
+    endfunction
+
+    // When following the ports, a copy that never left may be pushed out wherever the block could
+    // have done so: the pool is within its margin of the headroom, and the copy heads a queue that
+    // can be a victim.
+    function void follow_pushout();
+      if (!pushout_enable) return;
+      if (shared_free() > cell_headroom + cell_margin &&
+          shared_entries() > entry_headroom + entry_margin) begin
+        return;
+      end
+      for (int q = 0; q < num_queues; q++) begin
+        int port = q / num_classes;
+        while (queues[q].items.size() != 0 && key_of(
+            q, length_margin
+        ) > 0) begin
+          mlw_model_frame f = queues[q].items[0];
+          if ((seen_mask(f.key) & (1 << port)) != 0) break;
+          void'(unlink(f, port));
+          pushout_count[q]++;
+          pushouts++;
+          release_cells(f);
+        end
+      end
+    endfunction
+
+    // EVENTS
+    function void apply_config(int addr, int data);
+      if (addr == REG_CONTROL) pushout_enable = data[0];
+      else if (addr >= REG_CLASS_LIMIT && addr < REG_CLASS_LIMIT + 4 * num_classes)
+        class_limit[(addr-REG_CLASS_LIMIT)/4] = data & COUNT_MASK;
+      else if (addr >= REG_RESERVE && addr < REG_RESERVE + 4 * num_queues)
+        reserve[(addr-REG_RESERVE)/4] = data & COUNT_MASK;
+    endfunction
+
+    function void check_register(mlw_model_event event_in);
+      int expected;
+      int seen = event_in.data;
+      string name;
+      checks_done++;
+      case (event_in.addr)
+        REG_FREE_CELLS: begin
+          name = "FREE_CELLS";
+          expected = free_cells;
+        end
+        REG_HELD_CELLS: begin
+          name = "HELD_CELLS";
+          expected = held_cells();
+        end
+        REG_FREE_ENTRIES: begin
+          name = "FREE_ENTRIES";
+          expected = free_entries();
+        end
+        REG_HELD_ENTRIES: begin
+          name = "HELD_ENTRIES";
+          expected = held_entries();
+        end
+        REG_MAX_QUEUE: begin
+          int top = key_of(exact_max(0), 0);
+          if (((seen >> 16) & COUNT_MASK) != top || key_of(seen & 'h7F, 0) != top) begin
+            failures.push_back($sformatf(
+                               "cycle %0d: MAX_QUEUE reads queue %0d key %0d, model's largest key is %0d (queue %0d)",
+                               event_in.cycle,
+                               seen & 'h7F,
+                               (seen >> 16) & COUNT_MASK,
+                               top,
+                               exact_max(
+                                   0
+                               )
+                               ));
+          end
+          return;
+        end
+        default: return;
+      endcase
+      if ((seen & COUNT_MASK) != expected) begin
+        failures.push_back($sformatf(
+                           "cycle %0d: %s reads %0d, model expects %0d",
+                           event_in.cycle,
+                           name,
+                           seen & COUNT_MASK,
+                           expected
+                           ));
+      end
+    endfunction
+
+    function void egress_first(mlw_model_event event_in);
+      mlw_model_frame f = frame_table.exists(event_in.frame) ? frame_table[event_in.frame] : null;
+      if (f == null || !unlink(f, event_in.port)) begin
+        if (follow_observed) begin
+          failures.push_back($sformatf(
+                             "cycle %0d: %s left port %0d but the model holds no copy of it (%s)",
+                             event_in.cycle,
+                             frame_name(
+                                 event_in.frame
+                             ),
+                             event_in.port,
+                             (f == null) ? "unknown" : f.note
+                             ));
+        end
+        return;
+      end
+      f.copy_read[event_in.port] = 0;
+    endfunction
+
+    function void egress_cell(mlw_model_event event_in);
+      mlw_model_frame f = frame_table.exists(event_in.frame) ? frame_table[event_in.frame] : null;
+      if (f == null || !f.copy_read.exists(event_in.port)) return;
+      f.copy_read[event_in.port] = event_in.cell_index + 1;
+      release_cells(f);
+    endfunction
+
+    function void egress_last(mlw_model_event event_in);
+      mlw_model_frame f = frame_table.exists(event_in.frame) ? frame_table[event_in.frame] : null;
+      if (f == null || !f.copy_read.exists(event_in.port)) return;
+      f.copy_read.delete(event_in.port);
+      release_cells(f);
+    endfunction
+
+    function void handle(mlw_model_event event_in);
+      advance(event_in.cycle);
+      case (event_in.kind)
+        EV_INGRESS_CELL: begin
+          if (event_in.cell_index == 0) first_cell(event_in);
+          else if (frame_table.exists(event_in.frame))
+            later_cell(frame_table[event_in.frame], event_in);
+        end
+        EV_EGRESS_FIRST: egress_first(event_in);
+        EV_EGRESS_CELL: egress_cell(event_in);
+        EV_EGRESS_LAST: egress_last(event_in);
+        EV_CONFIG: apply_config(event_in.addr, event_in.data);
+        EV_CHECK: check_register(event_in);
+        EV_RESET: begin
+          reset_config();
+          reset_state();
+        end
+        default: ;
+      endcase
+      if (follow_observed) follow_pushout();
+      else run_pushout();
+    endfunction
+
+    // Replay a test's events. Copies still queued at the end were never sent by the block.
+    function void run(mlw_model_event log[$]);
+      clear_results();
+      reset_config();
+      reset_state();
+      now = 0;
+      foreach (log[i]) handle(log[i]);
+      foreach (queues[q]) begin
+        foreach (queues[q].items[i]) begin
+          if (follow_observed && failures.size() < 16) begin
+            failures.push_back($sformatf(
+                               "%s: model admits its copy for queue %0d, but the block never sent it (%s)",
+                               frame_name(
+                                   queues[q].items[i].key
+                               ),
+                               q,
+                               queues[q].items[i].note
+                               ));
+          end
+        end
+      end
+    endfunction
+
+  endclass
+
+endpackage

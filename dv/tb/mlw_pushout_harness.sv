@@ -1,0 +1,1050 @@
+module mlw_pushout_harness
+  import mlw_tb_pkg::*;
+  import mlw_ref_model_pkg::*;
+  import mlw_pushout_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 16,
+  parameter int unsigned NUM_CLASSES = 8,
+  parameter int unsigned NUM_CELLS = 4096,
+  parameter bit EXACT_VICTIM = 1'b0,
+  parameter string BUILD_NAME = "v16",
+  localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
+  localparam int unsigned TUSER_W = CLASS_BITS + NUM_PORTS
+) (
+  output logic clk,
+  output logic rst_n,
+
+  // INGRESS STREAMS
+  output logic [NUM_PORTS-1:0] s_axis_tvalid,
+  input logic [NUM_PORTS-1:0] s_axis_tready,
+  output logic [NUM_PORTS-1:0][63:0] s_axis_tdata,
+  output logic [NUM_PORTS-1:0][7:0] s_axis_tkeep,
+  output logic [NUM_PORTS-1:0] s_axis_tlast,
+  output logic [NUM_PORTS-1:0][TUSER_W-1:0] s_axis_tuser,
+
+  // EGRESS STREAMS
+  input logic [NUM_PORTS-1:0] m_axis_tvalid,
+  output logic [NUM_PORTS-1:0] m_axis_tready,
+  input logic [NUM_PORTS-1:0][63:0] m_axis_tdata,
+  input logic [NUM_PORTS-1:0][7:0] m_axis_tkeep,
+  input logic [NUM_PORTS-1:0] m_axis_tlast,
+  output logic [NUM_PORTS-1:0] egress_pause,
+
+  // APB
+  output logic psel,
+  output logic penable,
+  output logic pwrite,
+  output logic [15:0] paddr,
+  output logic [31:0] pwdata,
+  input logic [31:0] prdata,
+  input logic pready,
+  input logic pslverr,
+
+  // INTERNAL NETS
+  input logic pushout_valid,
+  input logic pushout_done,
+  input int pushout_queue,
+  input int queue_length[NUM_PORTS*NUM_CLASSES]
+);
+
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
+  localparam int PROTECTED_RESERVE = NUM_CELLS / (8 * NUM_PORTS);
+
+  longint cycle;
+  int reset_edges;
+  logic in_reset;
+  logic traffic_enable;
+  logic armed;
+  logic [NUM_PORTS-1:0] ingress_idle;
+  logic [NUM_PORTS-1:0] pause_directed;
+  int ingress_peak[NUM_PORTS];
+  int egress_peak[NUM_PORTS];
+  int stall_peak[NUM_PORTS];
+  int unused_stall[NUM_PORTS];
+  longint watchdog_limit;
+  mlw_ref_model model;
+  mlw_random rng;
+  int seed;
+  string test;
+
+  // CLOCK AND RESET STATE
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edges <= 0;
+    else if (reset_edges < 3) reset_edges <= reset_edges + 1;
+  end
+
+  // The block counts as in reset until the third rising edge after rst_n rises.
+  assign in_reset = !rst_n || reset_edges < 3;
+
+  // PORTS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    mlw_ingress_mac #(
+      .NUM_PORTS (NUM_PORTS),
+      .CLASS_BITS(CLASS_BITS)
+    ) u_ingress_mac (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .enable(traffic_enable),
+      .cycle(cycle),
+      .idle(ingress_idle[p]),
+      .peak_fill(ingress_peak[p]),
+      .tvalid(s_axis_tvalid[p]),
+      .tready(s_axis_tready[p]),
+      .tdata(s_axis_tdata[p]),
+      .tkeep(s_axis_tkeep[p]),
+      .tlast(s_axis_tlast[p]),
+      .tuser(s_axis_tuser[p])
+    );
+
+    mlw_ingress_monitor #(
+      .NUM_PORTS (NUM_PORTS),
+      .CLASS_BITS(CLASS_BITS)
+    ) u_ingress_monitor (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(s_axis_tvalid[p]),
+      .tready(s_axis_tready[p]),
+      .tdata(s_axis_tdata[p]),
+      .tkeep(s_axis_tkeep[p]),
+      .tlast(s_axis_tlast[p]),
+      .tuser(s_axis_tuser[p])
+    );
+
+    mlw_axis_checker #(
+      .USER_W(TUSER_W),
+      .BLOCK_IS_MASTER(1'b0)
+    ) u_ingress_checker (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .in_reset(in_reset),
+      .armed(armed),
+      .cycle(cycle),
+      .tvalid(s_axis_tvalid[p]),
+      .tready(s_axis_tready[p]),
+      .tdata(s_axis_tdata[p]),
+      .tkeep(s_axis_tkeep[p]),
+      .tlast(s_axis_tlast[p]),
+      .tuser(s_axis_tuser[p]),
+      .peak_stall(stall_peak[p])
+    );
+
+    mlw_egress_mac u_egress_mac (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(m_axis_tvalid[p]),
+      .tready(m_axis_tready[p]),
+      .tkeep(m_axis_tkeep[p]),
+      .tlast(m_axis_tlast[p]),
+      .peak_fill(egress_peak[p])
+    );
+
+    mlw_egress_monitor u_egress_monitor (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(m_axis_tvalid[p]),
+      .tready(m_axis_tready[p]),
+      .tdata(m_axis_tdata[p]),
+      .tkeep(m_axis_tkeep[p]),
+      .tlast(m_axis_tlast[p])
+    );
+
+    mlw_axis_checker #(
+      .USER_W(1),
+      .BLOCK_IS_MASTER(1'b1)
+    ) u_egress_checker (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .in_reset(in_reset),
+      .armed(armed),
+      .cycle(cycle),
+      .tvalid(m_axis_tvalid[p]),
+      .tready(m_axis_tready[p]),
+      .tdata(m_axis_tdata[p]),
+      .tkeep(m_axis_tkeep[p]),
+      .tlast(m_axis_tlast[p]),
+      .tuser(1'b0),
+      .peak_stall(unused_stall[p])
+    );
+  end
+
+  // APB
+  mlw_apb_master u_apb (
+    .clk(clk),
+    .cycle(cycle),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr)
+  );
+
+  mlw_apb_checker u_apb_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_reset(in_reset),
+    .armed(armed),
+    .cycle(cycle),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata)
+  );
+
+  // PAUSE AND WATCHDOG
+  assign egress_pause = pause_directed;
+
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) fail($sformatf("watchdog expired at cycle %0d", cycle));
+  end
+
+  // RESERVE SHADOW
+  // For a few cycles after a RESERVE write a pushout may still be decided on the old value, so
+  // the floor is the lower of the two until then.
+  int reserve_now[NUM_QUEUES];
+  int reserve_old[NUM_QUEUES];
+  longint reserve_changed[NUM_QUEUES];
+
+  function automatic int reserve_floor(int q);
+    if (cycle <= reserve_changed[q] + 6)
+      return (reserve_old[q] < reserve_now[q]) ? reserve_old[q] : reserve_now[q];
+    return reserve_now[q];
+  endfunction
+
+  // PUSHOUT MONITOR
+  int previous_length[NUM_QUEUES];
+  int pushout_seen[NUM_QUEUES];
+  longint pushout_total;
+  longint pushout_forbidden_from;
+  longint pushout_forbidden_until;
+  real ratio_sum;
+  longint ratio_count;
+  int reserve_slack_min;
+
+  initial begin
+    pushout_total = 0;
+    pushout_forbidden_from = -1;
+    pushout_forbidden_until = -1;
+    ratio_sum = 0.0;
+    ratio_count = 0;
+    reserve_slack_min = NUM_CELLS;
+    foreach (pushout_seen[q]) pushout_seen[q] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!in_reset && pushout_valid && pushout_done) begin
+      int q;
+      int longest;
+      q = pushout_queue;
+      longest = 0;
+      if (q < 0 || q >= NUM_QUEUES) fail($sformatf("pushout of queue %0d at cycle %0d", q, cycle));
+      if (q % NUM_CLASSES == NUM_CLASSES - 1) begin
+        fail($sformatf("protected-class queue %0d was a pushout victim at cycle %0d", q, cycle));
+      end
+      if (queue_length[q] < reserve_floor(q)) begin
+        fail($sformatf(
+             "pushout left queue %0d at %0d cells, below its reserve of %0d, at cycle %0d",
+             q,
+             queue_length[q],
+             reserve_floor(
+                 q
+             ),
+             cycle
+             ));
+      end
+      if (queue_length[q] - reserve_floor(q) < reserve_slack_min)
+        reserve_slack_min = queue_length[q] - reserve_floor(q);
+      if (pushout_forbidden_from >= 0 && cycle >= pushout_forbidden_from &&
+          cycle <= pushout_forbidden_until) begin
+        fail($sformatf(
+             "pushout of queue %0d at cycle %0d, with pushout disabled from cycle %0d",
+             q,
+             cycle,
+             pushout_forbidden_from
+             ));
+      end
+      for (int other = 0; other < NUM_QUEUES; other++) begin
+        if (other % NUM_CLASSES != NUM_CLASSES - 1 && previous_length[other] > longest)
+          longest = previous_length[other];
+      end
+      ratio_sum += (longest > 0) ? real'(previous_length[q]) / real'(longest) : 1.0;
+      ratio_count++;
+      pushout_seen[q]++;
+      pushout_total++;
+    end
+    foreach (previous_length[q]) previous_length[q] = queue_length[q];
+  end
+
+  // PROTECTED-CLASS LATENCY
+  // Counts cycles with pause low and tready high, which is where the bound applies.
+  localparam int HISTORY = 4096;
+  localparam int LATENCY_BOUND = 64;
+  localparam int INTERVALS = 16;
+
+  longint ready_count[NUM_PORTS];
+  longint ready_history[NUM_PORTS][HISTORY];
+  bit presented[NUM_PORTS];
+  longint frame_start[NUM_PORTS];
+  longint interval_start[NUM_PORTS][INTERVALS];
+  longint interval_end[NUM_PORTS][INTERVALS];
+  int interval_next[NUM_PORTS];
+  longint protected_last_t[NUM_PORTS];
+  longint protected_last_f[NUM_PORTS];
+  int latency_checked;
+  int latency_skipped;
+  longint latency_raw_max;
+  longint latency_ready_max;
+  mlw_statistic protected_latency;
+
+  initial begin
+    latency_checked = 0;
+    latency_skipped = 0;
+    latency_raw_max = 0;
+    latency_ready_max = 0;
+    protected_latency = new();
+    foreach (presented[p]) begin
+      presented[p] = 1'b0;
+      ready_count[p] = 0;
+      interval_next[p] = 0;
+      protected_last_t[p] = -1;
+      protected_last_f[p] = -1;
+      for (int i = 0; i < INTERVALS; i++) begin
+        interval_start[p][i] = -1;
+        interval_end[p][i] = -1;
+      end
+    end
+  end
+
+  function automatic void check_latency(int port, mlw_frame f, longint first);
+    longint t = f.last_cycle;
+    longint e = t;
+    longint ready;
+
+    // An earlier protected-class frame still waiting at T voids the bound
+    if (protected_last_t[port] >= 0 && protected_last_t[port] < t && protected_last_f[port] > t) begin
+      latency_skipped++;
+      return;
+    end
+    foreach (scoreboard.waiting[port].items[i]) begin
+      mlw_frame other = scoreboard.waiting[port].items[i];
+      if (other != f && other.class_id == NUM_CLASSES - 1 && other.last_cycle < t) begin
+        latency_skipped++;
+        return;
+      end
+    end
+
+    for (int i = 0; i < INTERVALS; i++) begin
+      if (interval_start[port][i] >= 0 && interval_start[port][i] <= t && t <= interval_end[port][i])
+        e = interval_end[port][i];
+    end
+    if (first - e >= HISTORY) begin
+      fail($sformatf(
+           "port %0d: protected %s first beat at cycle %0d, %0d cycles after E (cycle %0d)",
+           port,
+           frame_name(
+               f
+           ),
+           first,
+           first - e,
+           e
+           ));
+    end
+    ready = ready_count[port] - ready_history[port][e%HISTORY];
+    if (ready > LATENCY_BOUND) begin
+      fail($sformatf(
+           "port %0d: protected %s, tlast in at cycle %0d, E %0d, first beat at %0d: %0d ready cycles, bound %0d",
+           port,
+           frame_name(
+               f
+           ),
+           t,
+           e,
+           first,
+           ready,
+           LATENCY_BOUND
+           ));
+    end
+    latency_checked++;
+    protected_latency.add(first - e);
+    if (first - e > latency_raw_max) latency_raw_max = first - e;
+    if (ready > latency_ready_max) latency_ready_max = ready;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!egress_pause[p] && m_axis_tready[p]) ready_count[p]++;
+      ready_history[p][cycle%HISTORY] = ready_count[p];
+      if (in_reset) begin
+        presented[p] = 1'b0;
+        continue;
+      end
+      if (m_axis_tvalid[p] && !presented[p]) begin
+        mlw_frame f;
+        f = scoreboard.lookup(frame_key(int'(m_axis_tdata[p][7:0]), int'(m_axis_tdata[p][63:32])));
+        presented[p]   = 1'b1;
+        frame_start[p] = cycle;
+        if (f != null && f.class_id == NUM_CLASSES - 1) begin
+          check_latency(p, f, cycle);
+          protected_last_t[p] = f.last_cycle;
+          protected_last_f[p] = cycle;
+        end
+      end
+      if (m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p]) begin
+        presented[p] = 1'b0;
+        interval_start[p][interval_next[p]] = frame_start[p];
+        interval_end[p][interval_next[p]] = cycle;
+        interval_next[p] = (interval_next[p] + 1) % INTERVALS;
+      end
+    end
+  end
+
+  // TRAFFIC
+  // Frames are handed to the MACs as directed frames, a few ahead, so that every test shapes its
+  // own stream.
+  typedef enum int {
+    FEED_NONE,
+    FEED_HOT_SPOT,
+    FEED_ISOLATION
+  } feed_mode_e;
+
+  localparam int BURST_MEAN_CELLS = 20;
+  localparam int PROTECTED_PERCENT = 10;
+  localparam real ISOLATION_LOAD = 0.85;
+  localparam int ISOLATION_RESERVE = 40;
+
+  feed_mode_e feed_mode;
+  bit feeding;
+  bit feed_protected;
+  mlw_random source_rng[NUM_PORTS];
+  int burst_left[NUM_PORTS];
+  int burst_dest[NUM_PORTS];
+  int burst_class[NUM_PORTS];
+  int burst_bytes[NUM_PORTS];
+  int hot_port[4];
+  bit is_hot[NUM_PORTS];
+  int hot_sources;
+  int light_sources;
+  real hot_load;
+  real light_load;
+  int burst_count;
+  longint burst_cells;
+
+  function automatic int off_bytes(mlw_random r, int wire_bytes, real load);
+    real u = (real'(r.next32() % 1_000_000) + 0.5) / 1.0e6;
+    if (load >= 1.0) return 0;
+    return int'(-$ln(u) * real'(wire_bytes) * (1.0 / load - 1.0));
+  endfunction
+
+  function automatic int burst_length(mlw_random r);
+    real u = (real'(r.next32() % 1_000_000) + 0.5) / 1.0e6;
+    return 1 + int'($floor($ln(u) / $ln(1.0 - 1.0 / real'(BURST_MEAN_CELLS))));
+  endfunction
+
+  function automatic int bytes_for_cells(mlw_random r, int cells);
+    int low = 64 * (cells - 1) + 1;
+    if (low < 64) low = 64;
+    return r.range(low, 64 * cells);
+  endfunction
+
+  // Hot spots: on/off bursts to one of four outputs, back to back inside a burst
+  function automatic mlw_frame hot_spot_frame(int port);
+    mlw_random r = source_rng[port];
+    mlw_frame f;
+    int cells;
+    if (port >= hot_sources) begin
+      int dest;
+      do dest = r.range(0, NUM_PORTS - 1); while (is_hot[dest]);
+      f = traffic.make_frame(port, r.range(64, 1500), r.range(0, NUM_CLASSES - 2), 1 << dest);
+      f.gap_bytes = off_bytes(r, f.length + WIRE_OVERHEAD_BYTES, light_load);
+      return f;
+    end
+    if (burst_left[port] <= 0) begin
+      burst_left[port] = burst_length(r);
+      burst_dest[port] = hot_port[r.range(0, 3)];
+      burst_class[port] = r.range(0, NUM_CLASSES - 2);
+      burst_bytes[port] = 0;
+      burst_count++;
+      burst_cells += burst_left[port];
+    end
+    cells = r.range(1, 16);
+    if (cells > burst_left[port]) cells = burst_left[port];
+    f = traffic.make_frame(port, bytes_for_cells(r, cells), burst_class[port], 1 << burst_dest[port]);
+    burst_left[port] -= cells;
+    burst_bytes[port] += f.length + WIRE_OVERHEAD_BYTES;
+    f.gap_bytes = (burst_left[port] > 0) ? 0 : off_bytes(r, burst_bytes[port], hot_load);
+    return f;
+  endfunction
+
+  // Isolation: classes 0 to 6 overload the even outputs, and four sources add protected-class
+  // frames, each for its own output
+  function automatic mlw_frame isolation_frame(int port);
+    mlw_random r = source_rng[port];
+    mlw_frame f;
+    if (feed_protected && port % 4 == 1 && r.chance(PROTECTED_PERCENT)) begin
+      f = traffic.make_frame(port, r.range(64, 512), NUM_CLASSES - 1, 1 << ((port + 1) % NUM_PORTS)
+                             );
+      return f;
+    end
+    f = traffic.make_frame(port, r.range(64, 2000), r.range(0, NUM_CLASSES - 2),
+                           1 << (2 * r.range(0, NUM_PORTS / 2 - 1)));
+    f.gap_bytes = off_bytes(r, f.length + WIRE_OVERHEAD_BYTES, ISOLATION_LOAD);
+    return f;
+  endfunction
+
+  always @(posedge clk) begin
+    if (feeding) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        mlw_frame f;
+        f = null;
+        if (traffic.directed[p].items.size() >= 2) continue;
+        case (feed_mode)
+          FEED_HOT_SPOT: f = hot_spot_frame(p);
+          FEED_ISOLATION: f = isolation_frame(p);
+          default: ;
+        endcase
+        if (f != null) traffic.add_directed(f);
+      end
+    end
+  end
+
+  // APB ACCESS
+  task automatic apb_read(input int addr, output int data, output bit error);
+    u_apb.transfer(1'b0, addr, 0, data, error);
+  endtask
+
+  task automatic config_write(input int addr, input int data);
+    int unused;
+    bit error;
+    u_apb.transfer(1'b1, addr, data, unused, error);
+    if (error) fail($sformatf("APB write of %04h returned PSLVERR", addr));
+    scoreboard.log_register(EV_CONFIG, addr & 'hFFFC, data, cycle);
+    if (addr >= REG_RESERVE && addr < REG_RESERVE + 4 * NUM_QUEUES) begin
+      int q = (addr - REG_RESERVE) / 4;
+      reserve_old[q] = reserve_now[q];
+      reserve_now[q] = data & COUNT_MASK;
+      reserve_changed[q] = cycle;
+    end
+  endtask
+
+  task automatic read_register(input int addr, output int data);
+    bit error;
+    apb_read(addr, data, error);
+    if (error) fail($sformatf("APB read of %04h returned PSLVERR", addr));
+  endtask
+
+  function automatic int port_register(int port, int offset);
+    return REG_PORT_BASE + REG_PORT_STRIDE * port + offset;
+  endfunction
+
+  function automatic int queue_of(int port, int class_id);
+    return port * NUM_CLASSES + class_id;
+  endfunction
+
+  // COMMON STEPS
+  task automatic release_reset();
+    @(posedge clk);
+    #(CLOCK_PERIOD * 0.4);
+    rst_n = 1'b1;
+    while (reset_edges < 3) @(posedge clk);
+  endtask
+
+  task automatic wait_ingress_idle();
+    bit pending;
+    repeat (4) @(posedge clk);
+    do begin
+      @(posedge clk);
+      pending = ingress_idle != '1;
+      foreach (traffic.directed[p]) if (traffic.directed[p].items.size() != 0) pending = 1'b1;
+    end while (pending);
+  endtask
+
+  task automatic drain();
+    int quiet = 0;
+    feeding = 1'b0;
+    wait_ingress_idle();
+    pause_directed <= '0;
+    while (scoreboard.outstanding != 0 && quiet < 6000) begin
+      @(posedge clk);
+      if (|m_axis_tvalid) quiet = 0;
+      else quiet++;
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Every copy is sent once or counted, and the counters match what the ports saw
+  int drops_read[NUM_QUEUES];
+  int pushouts_read[NUM_QUEUES];
+  longint drop_sum;
+  longint pushout_sum;
+
+  task automatic check_statistics();
+    int value;
+    scoreboard.close_out();
+    drop_sum = 0;
+    pushout_sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      read_register(REG_DROP_COUNT + 4 * q, drops_read[q]);
+      read_register(REG_PUSHOUT_COUNT + 4 * q, pushouts_read[q]);
+      drop_sum += drops_read[q];
+      pushout_sum += pushouts_read[q];
+      if (drops_read[q] + pushouts_read[q] != scoreboard.missing[q]) begin
+        fail($sformatf(
+             "queue %0d: DROP_COUNT %0d and PUSHOUT_COUNT %0d, but %0d copies never left",
+             q,
+             drops_read[q],
+             pushouts_read[q],
+             scoreboard.missing[q]
+             ));
+      end
+      if (pushouts_read[q] != pushout_seen[q]) begin
+        fail($sformatf(
+             "queue %0d: PUSHOUT_COUNT %0d, but %0d pushouts were done",
+             q,
+             pushouts_read[q],
+             pushout_seen[q]
+             ));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_register(port_register(p, REG_RX_FRAMES), value);
+      if (value != scoreboard.rx_frames[p]) begin
+        fail($sformatf("RX_FRAMES[%0d] reads %0d, %0d frames went in", p, value,
+                       scoreboard.rx_frames[p]));
+      end
+      read_register(port_register(p, REG_TX_FRAMES), value);
+      if (value != scoreboard.tx_frames[p]) begin
+        fail($sformatf("TX_FRAMES[%0d] reads %0d, %0d frames left", p, value,
+                       scoreboard.tx_frames[p]));
+      end
+    end
+    read_register(REG_FREE_CELLS, value);
+    if (value != NUM_CELLS) fail($sformatf("FREE_CELLS reads %0d after the drain", value));
+    read_register(REG_FREE_ENTRIES, value);
+    if (value != NUM_CELLS) fail($sformatf("FREE_ENTRIES reads %0d after the drain", value));
+    figure("copies dropped and pushed out, from DROP_COUNT and PUSHOUT_COUNT", $sformatf(
+           "%0d and %0d of %0d", drop_sum, pushout_sum, offered_copies()));
+  endtask
+
+  function automatic longint offered_copies();
+    return longint'(scoreboard.missing_total()) + scoreboard.frames_out;
+  endfunction
+
+  // Replay the ports' events through the model, which must allow every loss the block showed
+  task automatic check_model();
+    int fates[longint];
+    scoreboard.observed_fates(fates);
+    model.observed = fates;
+    model.follow_observed = 1'b1;
+    model.length_margin = cell_count(FRAME_MAX_BYTES) + 8;
+    model.run(scoreboard.events);
+    figure("model following the ports, drops and pushouts", $sformatf(
+           "%0d and %0d, %0d of %0d decisions within the timing margin",
+           model.dropped_copies,
+           model.pushouts,
+           model.uncertain_decisions,
+           model.decisions
+           ));
+    if (model.failures.size() != 0) begin
+      foreach (model.failures[i]) if (i < 20) $display("model: %s", model.failures[i]);
+      fail($sformatf("model: %s (%0d findings)", model.failures[0], model.failures.size()));
+    end
+  endtask
+
+  function automatic real victim_ratio();
+    return (ratio_count == 0) ? 0.0 : ratio_sum / real'(ratio_count);
+  endfunction
+
+  task automatic pass();
+    $display("RESULT %s PASS", test_name);
+    $finish;
+  endtask
+
+  task automatic set_sinks(mlw_sink_mode_e mode);
+    foreach (setup.sink_mode[p]) setup.sink_mode[p] = mode;
+  endtask
+
+  task automatic run_feed(feed_mode_e mode, int cycles);
+    feed_mode = mode;
+    feeding = 1'b1;
+    traffic_enable <= 1'b1;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // USE CASE 2
+  task automatic test_hot_spot(input int cycles);
+    mlw_pushout_model exact;
+    mlw_pushout_model quasi;
+    real loss;
+    real loss_exact;
+    real loss_quasi;
+    real difference;
+    longint offered;
+    watchdog_limit = longint'(cycles) + 200_000;
+    set_sinks(SINK_MAC);
+    hot_port = '{0, NUM_PORTS / 4 + 1, NUM_PORTS / 2 + 2, NUM_PORTS - 1};
+    foreach (hot_port[i]) is_hot[hot_port[i]] = 1'b1;
+    light_sources = (NUM_PORTS > 8) ? NUM_PORTS / 4 : 1;
+    hot_sources = NUM_PORTS - light_sources;
+    hot_load = 4.0 * 1.5 / real'(hot_sources);
+    light_load = 0.2 * real'(NUM_PORTS - 4) / real'(light_sources);
+    run_feed(FEED_HOT_SPOT, cycles);
+    drain();
+    check_statistics();
+
+    // Loss against exact and quasi pushout in the model, on the same arrivals and departures
+    offered = offered_copies();
+    exact = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, VICTIM_EXACT);
+    exact.replay(scoreboard.events);
+    quasi = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, VICTIM_QUASI);
+    quasi.replay(scoreboard.events);
+    loss = real'(scoreboard.missing_total()) / real'(offered);
+    loss_exact = real'(exact.lost_copies()) / real'(offered);
+    loss_quasi = real'(quasi.lost_copies()) / real'(offered);
+    difference = (loss_exact > 0.0) ? (loss - loss_exact) / loss_exact : 1.0;
+    figure("offered load", $sformatf(
+           "%0d frames in %0d bursts of %.1f cells on average, hot sources at %.0f%%, light at %.0f%%",
+           offered,
+           burst_count,
+           real'(burst_cells) / real'(burst_count),
+           100.0 * hot_load,
+           100.0 * light_load
+           ));
+    figure("frame loss of the block", $sformatf(
+           "%.4f (%0d of %0d)", loss, scoreboard.missing_total(), offered));
+    figure("frame loss of the model, exact pushout", $sformatf(
+           "%.4f (%0d dropped, %0d pushed out, %0d departures replaced)",
+           loss_exact,
+           exact.dropped_copies,
+           exact.pushouts,
+           exact.substitutions
+           ));
+    figure("frame loss of the model, quasi pushout", $sformatf(
+           "%.4f (%0d dropped, %0d pushed out), mean victim to longest %.3f",
+           loss_quasi,
+           quasi.dropped_copies,
+           quasi.pushouts,
+           quasi.mean_victim_ratio()
+           ));
+    figure("block loss relative to exact pushout", $sformatf("%.1f%%, limit 10%%", 100.0 * difference));
+    figure("mean ratio of victim length to longest queue length at each pushout", $sformatf(
+           "%.3f over %0d pushouts, target 0.9", victim_ratio(), ratio_count));
+    if (exact.lost_copies() == 0) fail("the model lost no frame, so the buffer never filled");
+    if (difference > 0.10 || difference < -0.10) begin
+      fail($sformatf(
+           "frame loss %.4f differs from exact pushout's %.4f by %.1f%%",
+           loss,
+           loss_exact,
+           100.0 * difference
+           ));
+    end
+    check_model();
+    pass();
+  endtask
+
+  // USE CASE 3
+  task automatic test_isolation(input int cycles);
+    int protected_sent = 0;
+    int protected_lost = 0;
+    watchdog_limit = longint'(cycles) + 200_000;
+    set_sinks(SINK_MAC);
+
+    // Reserves on the overloaded outputs, so that pushouts work against them
+    for (int p = 0; p < NUM_PORTS; p += 2) begin
+      for (int c = 0; c < 3; c++) config_write(REG_RESERVE + 4 * queue_of(p, c), ISOLATION_RESERVE);
+    end
+    feed_protected = 1'b1;
+    run_feed(FEED_ISOLATION, cycles);
+    drain();
+    check_statistics();
+    foreach (scoreboard.frames[key]) begin
+      mlw_frame f = scoreboard.frames[key];
+      if (f.class_id != NUM_CLASSES - 1 || !f.received) continue;
+      protected_sent++;
+      if (f.missing != 0) protected_lost++;
+    end
+    figure("protected-class frames lost", $sformatf("%0d of %0d", protected_lost, protected_sent));
+    figure("protected-class first beat after E", $sformatf(
+           "%s, %0d frames checked, %0d skipped behind an earlier protected frame",
+           protected_latency.text(),
+           latency_checked,
+           latency_skipped
+           ));
+    figure("protected-class ready cycles from E to first beat", $sformatf(
+           "at most %0d, bound %0d", latency_ready_max, LATENCY_BOUND));
+    figure("pushouts checked against reserves", $sformatf(
+           "%0d, smallest margin over the reserve %0d cells", pushout_total, reserve_slack_min));
+    if (protected_lost != 0) fail($sformatf("%0d protected-class frames lost", protected_lost));
+    if (protected_sent == 0 || latency_checked == 0) fail("no protected-class frame was measured");
+    if (pushout_total == 0) fail("no pushout happened, so classes 0 to 6 were not overloaded");
+    check_model();
+    pass();
+  endtask
+
+  // PUSHOUT DISABLED AND ENABLED AGAIN
+  task automatic test_pushout_toggle(input int cycles);
+    longint start_count;
+    longint during_count;
+    longint later_count;
+    watchdog_limit = 3 * longint'(cycles) + 200_000;
+    set_sinks(SINK_MAC);
+    feed_protected = 1'b0;
+    run_feed(FEED_ISOLATION, cycles);
+    start_count = pushout_total;
+    config_write(REG_CONTROL, 0);
+    pushout_forbidden_from = cycle + 1;
+    pushout_forbidden_until = longint'(1) << 62;
+    repeat (cycles) @(posedge clk);
+    during_count = pushout_total - start_count;
+    pushout_forbidden_until = cycle + 3;
+    config_write(REG_CONTROL, 1);
+    repeat (cycles) @(posedge clk);
+    later_count = pushout_total - start_count - during_count;
+    drain();
+    check_statistics();
+    figure("pushouts before the disable, while disabled and after the enable", $sformatf(
+           "%0d, %0d, %0d", start_count, during_count, later_count));
+    if (start_count == 0 || later_count == 0) begin
+      fail("no pushout before the disable or after the enable");
+    end
+    check_model();
+    pass();
+  endtask
+
+  // RESERVES REWRITTEN WHILE FULL
+  task automatic test_reserve_rewrite(input int cycles);
+    int values[4] = '{0, 8, 64, 300};
+    int writes = 0;
+    watchdog_limit = longint'(cycles) + 200_000;
+    set_sinks(SINK_MAC);
+    hot_port = '{0, NUM_PORTS / 4 + 1, NUM_PORTS / 2 + 2, NUM_PORTS - 1};
+    foreach (hot_port[i]) is_hot[hot_port[i]] = 1'b1;
+    light_sources = (NUM_PORTS > 8) ? NUM_PORTS / 4 : 1;
+    hot_sources = NUM_PORTS - light_sources;
+    hot_load = 4.0 * 1.5 / real'(hot_sources);
+    light_load = 0.2 * real'(NUM_PORTS - 4) / real'(light_sources);
+    run_feed(FEED_HOT_SPOT, cycles / 2);
+    while (cycle < cycles) begin
+      int q = queue_of(hot_port[rng.range(0, 3)], rng.range(0, NUM_CLASSES - 2));
+      config_write(REG_RESERVE + 4 * q, values[rng.range(0, 3)]);
+      writes++;
+      repeat (rng.range(20, 400)) @(posedge clk);
+    end
+    drain();
+    check_statistics();
+    figure("RESERVE writes under a full buffer", $sformatf(
+           "%0d, %0d pushouts checked, smallest margin over the reserve %0d cells",
+           writes,
+           pushout_total,
+           reserve_slack_min
+           ));
+    if (pushout_total == 0) fail("no pushout happened, so the buffer never filled");
+    check_model();
+    pass();
+  endtask
+
+  // Frames filled in at one beat per cycle
+  task automatic fill(int port, int count, int length, int class_id, int dest);
+    for (int i = 0; i < count; i++)
+      traffic.add_directed(traffic.make_frame(port, length, class_id, 1 << dest));
+  endtask
+
+  // THE VICTIM IS THE ARRIVING FRAME'S OWN QUEUE
+  task automatic test_own_queue();
+    int victim = queue_of(1, 0);
+    int other = 0;
+    watchdog_limit = 400_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= 1 << 1;
+    traffic.paced = 1'b1;
+    traffic_enable <= 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) fill(p, 4096 / NUM_PORTS / 4, 1000, 0, 1);
+    wait_ingress_idle();
+    foreach (pushout_seen[q]) if (q != victim) other += pushout_seen[q];
+    figure("pushouts of the arrivals' own queue and of others", $sformatf(
+           "%0d and %0d", pushout_seen[victim], other));
+    drain();
+    check_statistics();
+    if (pushout_seen[victim] == 0) fail("no pushout of the arrivals' own queue");
+    if (other != 0) fail($sformatf("%0d pushouts of queues that held nothing", other));
+
+    // Pushout takes the head, so each source lost its oldest frames
+    if (drops_read[victim] == 0) begin
+      foreach (scoreboard.frames[key]) begin
+        mlw_frame f = scoreboard.frames[key];
+        mlw_frame next = scoreboard.lookup(frame_key(f.port, f.seq + 1));
+        if (next != null && f.missing == 0 && next.missing != 0) begin
+          fail($sformatf(
+               "%s was pushed out although the older %s was sent", frame_name(next), frame_name(f)
+               ));
+        end
+      end
+    end
+    check_model();
+    pass();
+  endtask
+
+  // ONE PUSHOUT FREES LESS THAN THE ARRIVAL NEEDS
+  task automatic test_small_victims();
+    int victim = queue_of(2, 0);
+    int arrival = queue_of(3, 1);
+    int others;
+    longint start_count;
+    watchdog_limit = 400_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= (1 << 2) | (1 << 3);
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    // Pool cut down by a large reserve on an idle queue, then 64-byte frames into the victim
+    config_write(REG_RESERVE + 4 * queue_of(NUM_PORTS - 1, 0), 1600);
+    for (int p = 0; p < NUM_PORTS / 2; p++) fill(p, 1600 / (NUM_PORTS / 2), 64, 0, 2);
+    wait_ingress_idle();
+    start_count = pushout_total;
+
+    // Maximum frames into another queue, each needing many pushouts of one cell
+    for (int p = NUM_PORTS / 2; p < NUM_PORTS; p++) fill(p, 24 / (NUM_PORTS / 2), 2000, 1, 3);
+    wait_ingress_idle();
+    others = int'(pushout_total - start_count) - pushout_seen[victim];
+    figure("one-cell pushouts while maximum frames arrived", $sformatf(
+           "%0d of the victim, %0d of other queues", pushout_seen[victim], others));
+    drain();
+    check_statistics();
+    if (pushout_seen[victim] == 0) fail("no pushout of the one-cell queue");
+    if (drops_read[arrival] != 0) begin
+      fail($sformatf(
+           "%0d maximum frames dropped while the one-cell queue could still be pushed out",
+           drops_read[arrival]
+           ));
+    end
+    check_model();
+    pass();
+  endtask
+
+  // THE VICTIM'S HEAD FRAME IS IN TRANSMISSION
+  task automatic test_head_in_transmission();
+    int victim = queue_of(4, 0);
+    longint started;
+    int start_count;
+    int during_count;
+    mlw_frame head;
+    mlw_frame next;
+    watchdog_limit = 600_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= '1;
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    // One source builds the victim, so its order is known
+    config_write(REG_RESERVE + 4 * queue_of(NUM_PORTS - 1, 0), 1400);
+    fill(0, 110, 1024, 0, 4);
+    wait_ingress_idle();
+
+    // The head starts into a slow sink
+    setup.sink_mode[4] = SINK_PLAIN;
+    setup.plain_ready_percent = 2;
+    pause_directed <= ~(NUM_PORTS'(1) << 4);
+    while (!presented[4]) @(posedge clk);
+    started = cycle;
+    head = scoreboard.lookup(frame_key(int'(m_axis_tdata[4][7:0]), int'(m_axis_tdata[4][63:32])));
+    start_count = pushout_seen[victim];
+
+    // Arrivals elsewhere force pushouts while the head is sent
+    for (int p = 1; p < NUM_PORTS; p++) if (p != 4) fill(p, 64 / (NUM_PORTS - 2), 1024, 0, 5);
+    wait_ingress_idle();
+    repeat (100) @(posedge clk);
+    during_count = pushout_seen[victim] - start_count;
+    figure("pushouts of the victim while its head was sent", $sformatf(
+           "%0d, head %s first beat at cycle %0d", during_count, frame_name(head), started));
+    setup.plain_ready_percent = 60;
+    drain();
+    check_statistics();
+    next = scoreboard.lookup(frame_key(head.port, head.seq + 1));
+    if (during_count == 0) fail("no pushout of the victim while its head was in transmission");
+    if (head.missing != 0 || head.delivered == 0) fail($sformatf("%s was not sent", frame_name(head)));
+    if (next == null || next.missing == 0) begin
+      fail($sformatf("the frame behind the head in transmission was not pushed out"));
+    end
+    check_model();
+    pass();
+  endtask
+
+  // TEST SELECTION
+  initial begin
+    int cycles;
+    rst_n = 1'b1;
+    traffic_enable = 1'b0;
+    pause_directed = '0;
+    feeding = 1'b0;
+    feed_mode = FEED_NONE;
+    watchdog_limit = 1_000_000;
+    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "none";
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 0;
+    test_name = {BUILD_NAME, "_", test};
+    rng = new(longint'(seed) + 5);
+    setup = new(NUM_PORTS);
+    scoreboard = new(NUM_PORTS, NUM_CLASSES);
+    traffic = new(NUM_PORTS, NUM_CLASSES, seed, scoreboard);
+    traffic.running = 1'b0;
+    traffic.load_percent = 100;
+    model = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, EXACT_VICTIM ? VICTIM_EXACT : VICTIM_QUASI);
+    foreach (source_rng[p]) source_rng[p] = new(longint'(seed) * 7919 + longint'(p));
+    foreach (reserve_now[q]) begin
+      reserve_now[q] = (q % NUM_CLASSES == NUM_CLASSES - 1) ? PROTECTED_RESERVE : 0;
+      reserve_old[q] = reserve_now[q];
+      reserve_changed[q] = -100;
+    end
+    foreach (burst_left[p]) burst_left[p] = 0;
+    foreach (is_hot[p]) is_hot[p] = 1'b0;
+    burst_count = 0;
+    burst_cells = 0;
+    $display("%s: seed %0d", test_name, seed);
+
+    armed = 1'b0;
+    #1;
+    rst_n = 1'b0;
+
+    // Random initial state can hide the first asynchronous edge, so the quiet-in-reset checks
+    // start after one clock edge in reset.
+    @(posedge clk);
+    armed <= 1'b1;
+    repeat (3) @(posedge clk);
+    release_reset();
+
+    case (test)
+      "hot_spot": test_hot_spot((cycles != 0) ? cycles : 150_000);
+      "isolation": test_isolation((cycles != 0) ? cycles : 120_000);
+      "pushout_toggle": test_pushout_toggle((cycles != 0) ? cycles : 25_000);
+      "reserve_rewrite": test_reserve_rewrite((cycles != 0) ? cycles : 90_000);
+      "own_queue": test_own_queue();
+      "small_victims": test_small_victims();
+      "head_in_transmission": test_head_in_transmission();
+      default: fail($sformatf("no test named %s", test));
+    endcase
+  end
+
+endmodule

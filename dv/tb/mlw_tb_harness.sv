@@ -1,0 +1,903 @@
+module mlw_tb_harness
+  import mlw_tb_pkg::*;
+  import mlw_ref_model_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 16,
+  parameter int unsigned NUM_CLASSES = 8,
+  parameter int unsigned NUM_CELLS = 4096,
+  parameter bit EXACT_VICTIM = 1'b0,
+  parameter string BUILD_NAME = "v16",
+  localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
+  localparam int unsigned TUSER_W = CLASS_BITS + NUM_PORTS
+) (
+  output logic clk,
+  output logic rst_n,
+
+  // INGRESS STREAMS
+  output logic [NUM_PORTS-1:0] s_axis_tvalid,
+  input logic [NUM_PORTS-1:0] s_axis_tready,
+  output logic [NUM_PORTS-1:0][63:0] s_axis_tdata,
+  output logic [NUM_PORTS-1:0][7:0] s_axis_tkeep,
+  output logic [NUM_PORTS-1:0] s_axis_tlast,
+  output logic [NUM_PORTS-1:0][TUSER_W-1:0] s_axis_tuser,
+
+  // EGRESS STREAMS
+  input logic [NUM_PORTS-1:0] m_axis_tvalid,
+  output logic [NUM_PORTS-1:0] m_axis_tready,
+  input logic [NUM_PORTS-1:0][63:0] m_axis_tdata,
+  input logic [NUM_PORTS-1:0][7:0] m_axis_tkeep,
+  input logic [NUM_PORTS-1:0] m_axis_tlast,
+  output logic [NUM_PORTS-1:0] egress_pause,
+
+  // APB
+  output logic psel,
+  output logic penable,
+  output logic pwrite,
+  output logic [15:0] paddr,
+  output logic [31:0] pwdata,
+  input logic [31:0] prdata,
+  input logic pready,
+  input logic pslverr
+);
+
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
+  localparam int PROTECTED_RESERVE = NUM_CELLS / (8 * NUM_PORTS);
+  localparam int BUILD_VALUE = (int'(EXACT_VICTIM) << 31) | (NUM_CELLS << 16) | (NUM_CLASSES << 8)
+      | NUM_PORTS;
+
+  longint cycle;
+  int reset_edges;
+  logic in_reset;
+  logic traffic_enable;
+  logic armed;
+  logic [NUM_PORTS-1:0] ingress_idle;
+  logic [NUM_PORTS-1:0] pause_directed;
+  logic [NUM_PORTS-1:0] pause_random;
+  int ingress_peak[NUM_PORTS];
+  int egress_peak[NUM_PORTS];
+  int stall_peak[NUM_PORTS];
+  int unused_stall[NUM_PORTS];
+  longint watchdog_limit;
+  mlw_ref_model model;
+  mlw_random rng;
+  int seed;
+  string test;
+
+  // CLOCK AND RESET STATE
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edges <= 0;
+    else if (reset_edges < 3) reset_edges <= reset_edges + 1;
+  end
+
+  // The block counts as in reset until the third rising edge after rst_n rises.
+  assign in_reset = !rst_n || reset_edges < 3;
+
+  // PORTS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    mlw_ingress_mac #(
+      .NUM_PORTS (NUM_PORTS),
+      .CLASS_BITS(CLASS_BITS)
+    ) u_ingress_mac (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .enable(traffic_enable),
+      .cycle(cycle),
+      .idle(ingress_idle[p]),
+      .peak_fill(ingress_peak[p]),
+      .tvalid(s_axis_tvalid[p]),
+      .tready(s_axis_tready[p]),
+      .tdata(s_axis_tdata[p]),
+      .tkeep(s_axis_tkeep[p]),
+      .tlast(s_axis_tlast[p]),
+      .tuser(s_axis_tuser[p])
+    );
+
+    mlw_ingress_monitor #(
+      .NUM_PORTS (NUM_PORTS),
+      .CLASS_BITS(CLASS_BITS)
+    ) u_ingress_monitor (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(s_axis_tvalid[p]),
+      .tready(s_axis_tready[p]),
+      .tdata(s_axis_tdata[p]),
+      .tkeep(s_axis_tkeep[p]),
+      .tlast(s_axis_tlast[p]),
+      .tuser(s_axis_tuser[p])
+    );
+
+    mlw_axis_checker #(
+      .USER_W(TUSER_W),
+      .BLOCK_IS_MASTER(1'b0)
+    ) u_ingress_checker (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .in_reset(in_reset),
+      .armed(armed),
+      .cycle(cycle),
+      .tvalid(s_axis_tvalid[p]),
+      .tready(s_axis_tready[p]),
+      .tdata(s_axis_tdata[p]),
+      .tkeep(s_axis_tkeep[p]),
+      .tlast(s_axis_tlast[p]),
+      .tuser(s_axis_tuser[p]),
+      .peak_stall(stall_peak[p])
+    );
+
+    mlw_egress_mac u_egress_mac (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(m_axis_tvalid[p]),
+      .tready(m_axis_tready[p]),
+      .tkeep(m_axis_tkeep[p]),
+      .tlast(m_axis_tlast[p]),
+      .peak_fill(egress_peak[p])
+    );
+
+    mlw_egress_monitor u_egress_monitor (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .tvalid(m_axis_tvalid[p]),
+      .tready(m_axis_tready[p]),
+      .tdata(m_axis_tdata[p]),
+      .tkeep(m_axis_tkeep[p]),
+      .tlast(m_axis_tlast[p])
+    );
+
+    mlw_axis_checker #(
+      .USER_W(1),
+      .BLOCK_IS_MASTER(1'b1)
+    ) u_egress_checker (
+      .clk(clk),
+      .port(p),
+      .rst_n(rst_n),
+      .in_reset(in_reset),
+      .armed(armed),
+      .cycle(cycle),
+      .tvalid(m_axis_tvalid[p]),
+      .tready(m_axis_tready[p]),
+      .tdata(m_axis_tdata[p]),
+      .tkeep(m_axis_tkeep[p]),
+      .tlast(m_axis_tlast[p]),
+      .tuser(1'b0),
+      .peak_stall(unused_stall[p])
+    );
+  end
+
+  // APB
+  mlw_apb_master u_apb (
+    .clk(clk),
+    .cycle(cycle),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr)
+  );
+
+  mlw_apb_checker u_apb_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_reset(in_reset),
+    .armed(armed),
+    .cycle(cycle),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata)
+  );
+
+  // PAUSE
+  initial pause_random = '0;
+
+  always @(posedge clk) begin
+    if (setup.pause_random) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pause_random[p] && rng.next32() % setup.pause_on_mean == 0) pause_random[p] <= 1'b0;
+        if (!pause_random[p] && rng.next32() % setup.pause_off_mean == 0) pause_random[p] <= 1'b1;
+      end
+    end else begin
+      pause_random <= '0;
+    end
+  end
+
+  assign egress_pause = pause_directed | pause_random;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) fail($sformatf("watchdog expired at cycle %0d", cycle));
+  end
+
+  // APB ACCESS
+  task automatic apb_read(input int addr, output int data, output bit error);
+    u_apb.transfer(1'b0, addr, 0, data, error);
+  endtask
+
+  task automatic apb_write(input int addr, input int data, output bit error);
+    int unused;
+    u_apb.transfer(1'b1, addr, data, unused, error);
+    if (!error) scoreboard.log_register(EV_CONFIG, addr & 'hFFFC, data, cycle);
+  endtask
+
+  task automatic expect_read(input int addr, input int expected, input bit expect_error,
+                             input string name);
+    int data;
+    bit error;
+    apb_read(addr, data, error);
+    if (error != expect_error) begin
+      fail($sformatf(
+           "APB read of %s (%04h): PSLVERR %0b, expected %0b", name, addr, error, expect_error));
+    end
+    if (data != expected) begin
+      fail($sformatf("APB read of %s (%04h): %08h, expected %08h", name, addr, data, expected));
+    end
+  endtask
+
+  task automatic expect_write(input int addr, input int data, input bit expect_error,
+                              input string name);
+    bit error;
+    apb_write(addr, data, error);
+    if (error != expect_error) begin
+      fail($sformatf(
+           "APB write of %s (%04h): PSLVERR %0b, expected %0b", name, addr, error, expect_error));
+    end
+  endtask
+
+  // Read a status register for the model to check at this point of the event order
+  task automatic sample_register(input int addr, output int data);
+    bit error;
+    apb_read(addr, data, error);
+    if (error) fail($sformatf("APB read of %04h returned PSLVERR", addr));
+    scoreboard.log_register(EV_CHECK, addr, data, cycle);
+  endtask
+
+  function automatic int port_register(int port, int offset);
+    return REG_PORT_BASE + REG_PORT_STRIDE * port + offset;
+  endfunction
+
+  function automatic int reset_reserve(int q);
+    return (q % NUM_CLASSES == NUM_CLASSES - 1) ? PROTECTED_RESERVE : 0;
+  endfunction
+
+  // COMMON STEPS
+  task automatic release_reset();
+    @(posedge clk);
+    #(CLOCK_PERIOD * 0.4);
+    rst_n = 1'b1;
+    while (reset_edges < 3) @(posedge clk);
+  endtask
+
+  task automatic start_traffic();
+    traffic.running = 1'b1;
+    traffic_enable <= 1'b1;
+  endtask
+
+  task automatic stop_and_drain();
+    int quiet = 0;
+    traffic.running = 1'b0;
+    repeat (4) @(posedge clk);
+    while (ingress_idle != '1) @(posedge clk);
+    while (scoreboard.outstanding != 0 && quiet < 6000) begin
+      @(posedge clk);
+      if (|m_axis_tvalid) quiet = 0;
+      else quiet++;
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  // Statistics must match what the ports saw, and the buffer must be empty again.
+  task automatic check_statistics();
+    int value;
+    scoreboard.close_out();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      int drops;
+      int pushouts;
+      bit error;
+      apb_read(REG_DROP_COUNT + 4 * q, drops, error);
+      apb_read(REG_PUSHOUT_COUNT + 4 * q, pushouts, error);
+      if (drops + pushouts != scoreboard.missing[q]) begin
+        fail($sformatf(
+             "queue %0d: DROP_COUNT %0d and PUSHOUT_COUNT %0d, but %0d copies never left",
+             q,
+             drops,
+             pushouts,
+             scoreboard.missing[q]
+             ));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_read(port_register(p, REG_RX_FRAMES), scoreboard.rx_frames[p], 1'b0, $sformatf(
+                  "RX_FRAMES[%0d]", p));
+      expect_read(port_register(p, REG_TX_FRAMES), scoreboard.tx_frames[p], 1'b0, $sformatf(
+                  "TX_FRAMES[%0d]", p));
+      expect_read(port_register(p, REG_ERROR_DEST), scoreboard.error_dest[p], 1'b0, $sformatf(
+                  "ERROR_DEST[%0d]", p));
+      expect_read(port_register(p, REG_ERROR_LENGTH), scoreboard.error_length[p], 1'b0, $sformatf(
+                  "ERROR_LENGTH[%0d]", p));
+      expect_read(port_register(p, REG_ERROR_KEEP), scoreboard.error_keep[p], 1'b0, $sformatf(
+                  "ERROR_KEEP[%0d]", p));
+    end
+    sample_register(REG_FREE_CELLS, value);
+    if (value != NUM_CELLS) fail($sformatf("FREE_CELLS reads %0d after the drain", value));
+    sample_register(REG_FREE_ENTRIES, value);
+    if (value != NUM_CELLS) fail($sformatf("FREE_ENTRIES reads %0d after the drain", value));
+    sample_register(REG_HELD_CELLS, value);
+    sample_register(REG_HELD_ENTRIES, value);
+    sample_register(REG_MAX_QUEUE, value);
+  endtask
+
+  // Replay the ports' events through the model, following timing-dependent outcomes.
+  task automatic check_model(input bit expect_no_loss);
+    int fates[longint];
+    scoreboard.observed_fates(fates);
+    model.observed = fates;
+    model.follow_observed = 1'b1;
+    model.length_margin = cell_count(traffic.max_length) + 8;
+    model.run(scoreboard.events);
+    if (model.failures.size() != 0) begin
+      foreach (model.failures[i]) if (i < 20) $display("model: %s", model.failures[i]);
+      fail($sformatf("model: %s (%0d findings)", model.failures[0], model.failures.size()));
+    end
+    if (expect_no_loss && (model.uncertain_decisions != 0 || model.dropped_copies != 0)) begin
+      fail($sformatf(
+           "model: %0d admission decisions came within the timing margin, so loss is not ruled out",
+           model.uncertain_decisions
+           ));
+    end
+  endtask
+
+  task automatic check_no_loss();
+    if (scoreboard.missing_total() != 0) begin
+      fail($sformatf(
+           "%0d copies never left, first %s", scoreboard.missing_total(), scoreboard.first_missing()
+           ));
+    end
+  endtask
+
+  task automatic report_traffic(longint cycles);
+    real seconds = real'(cycles) * CLOCK_PERIOD / 1s;
+    int  peak_in = 0;
+    int  peak_out = 0;
+    int  peak_stall = 0;
+    foreach (ingress_peak[p]) begin
+      if (ingress_peak[p] > peak_in) peak_in = ingress_peak[p];
+      if (egress_peak[p] > peak_out) peak_out = egress_peak[p];
+      if (stall_peak[p] > peak_stall) peak_stall = stall_peak[p];
+    end
+    figure("frames sent", $sformatf(
+           "%0d copies, %0d bytes", scoreboard.frames_out, scoreboard.bytes_out));
+    figure("cell write slots used per cycle", $sformatf(
+           "%.3f", real'(scoreboard.cells_in) / real'(cycles)));
+    figure("cell read slots used per cycle", $sformatf(
+           "%.3f", real'(scoreboard.cells_out) / real'(cycles)));
+    figure("mean egress rate per port", $sformatf(
+           "%.3f Gb/s", 8.0 * real'(scoreboard.bytes_out) / seconds / real'(NUM_PORTS) / 1.0e9));
+    figure("egress tlast to next first beat, next frame queued", scoreboard.gap.text());
+    figure("egress gaps above 24 cycles", $sformatf("%0d", scoreboard.long_gaps));
+    figure("ingress tlast to egress first beat, idle port", scoreboard.idle_latency.text());
+    figure("ingress tlast to egress first beat, all frames", scoreboard.latency.text());
+    figure("peak ingress MAC receive FIFO fill", $sformatf(
+           "%0d of %0d beats", peak_in, setup.receive_fifo_beats));
+    figure("peak egress MAC transmit FIFO fill", $sformatf("%0d beats", peak_out));
+    figure("longest ingress tready stall under tvalid", $sformatf("%0d cycles", peak_stall));
+  endtask
+
+  task automatic pass();
+    $display("RESULT %s PASS", test_name);
+    $finish;
+  endtask
+
+  // USE CASE 1 AND CUT-THROUGH SINKS
+  task automatic test_line_rate(input int cycles, input mlw_sink_mode_e mode);
+    longint start;
+    foreach (setup.sink_mode[p]) setup.sink_mode[p] = mode;
+    setup.check_egress_gap = 1'b1;
+    traffic.dest_mode = DEST_PERMUTATION;
+    watchdog_limit = longint'(cycles) + 100_000;
+    start = cycle;
+    start_traffic();
+    repeat (cycles) @(posedge clk);
+    stop_and_drain();
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
+  // RANDOM BACKPRESSURE AND PAUSE
+  task automatic test_backpressure_pause(input int cycles);
+    longint start;
+    foreach (setup.sink_mode[p]) begin
+      setup.sink_mode[p] = (p % 2 == 0) ? SINK_MAC : SINK_PLAIN;
+      setup.backpressure_percent[p] = 30;
+    end
+    setup.pause_random = 1'b1;
+    traffic.dest_mode = DEST_RANDOM_UNICAST;
+    traffic.load_percent = 40;
+    watchdog_limit = longint'(cycles) + 100_000;
+    start = cycle;
+    start_traffic();
+    repeat (cycles) @(posedge clk);
+    setup.pause_random = 1'b0;
+    stop_and_drain();
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
+  // INGRESS ERRORS
+  task automatic add_error_frames(int port);
+    int dest = 1 << ((port + 1) % NUM_PORTS);
+    int class_id = port % NUM_CLASSES;
+    mlw_frame f;
+
+    // Good frames around every fault show that the port recovers
+    traffic.add_directed(traffic.make_frame(port, 64, class_id, dest));
+    f = traffic.make_frame(port, 100, class_id, 0);
+    f.intended_error = ERR_DEST;
+    traffic.add_directed(f);
+    traffic.add_directed(traffic.make_frame(port, 200, class_id, dest));
+    f = traffic.make_frame(port, 2049, class_id, dest);
+    f.intended_error = ERR_LENGTH;
+    traffic.add_directed(f);
+    traffic.add_directed(traffic.make_frame(port, 2048, class_id, dest));
+    f = traffic.make_frame(port, 2056, class_id, dest);
+    f.intended_error = ERR_LENGTH;
+    traffic.add_directed(f);
+    f = traffic.make_frame(port, 3000, class_id, dest);
+    f.intended_error = ERR_LENGTH;
+    f.keep_fault_beat = 300;
+    f.keep_fault_value = 8'h0F;
+    traffic.add_directed(f);
+    traffic.add_directed(traffic.make_frame(port, 8, class_id, dest));
+
+    // Keep faults on the last beat: zero, a gap, a high bit, all but bit 0
+    for (int i = 0; i < 4; i++) begin
+      logic [7:0] faults[4] = '{8'h00, 8'h05, 8'h80, 8'hFE};
+      f = traffic.make_frame(port, 69 + i, class_id, dest);
+      f.intended_error = ERR_KEEP;
+      f.keep_fault_beat = 8;
+      f.keep_fault_value = faults[i];
+      traffic.add_directed(f);
+      traffic.add_directed(traffic.make_frame(port, 61 + i, class_id, dest));
+    end
+
+    // Keep faults on a beat without tlast
+    f = traffic.make_frame(port, 200, class_id, dest);
+    f.intended_error = ERR_KEEP;
+    f.keep_fault_beat = 3;
+    f.keep_fault_value = 8'h0F;
+    traffic.add_directed(f);
+    f = traffic.make_frame(port, 200, class_id, dest);
+    f.intended_error = ERR_KEEP;
+    f.keep_fault_beat = 5;
+    f.keep_fault_value = 8'h00;
+    traffic.add_directed(f);
+    f = traffic.make_frame(port, 2100, class_id, dest);
+    f.intended_error = ERR_KEEP;
+    f.keep_fault_beat = 2;
+    f.keep_fault_value = 8'h7F;
+    traffic.add_directed(f);
+
+    // Two faults on the first beat count under destination
+    f = traffic.make_frame(port, 300, class_id, 0);
+    f.intended_error = ERR_DEST;
+    f.keep_fault_beat = 0;
+    f.keep_fault_value = 8'h7F;
+    traffic.add_directed(f);
+    traffic.add_directed(traffic.make_frame(port, 1500, class_id, dest));
+    traffic.add_directed(traffic.make_frame(port, 64, class_id, dest));
+  endtask
+
+  task automatic test_ingress_errors();
+    longint start;
+    watchdog_limit = 200_000;
+    for (int p = 0; p < NUM_PORTS; p++) add_error_frames(p);
+    start = cycle;
+    traffic_enable <= 1'b1;
+    stop_and_drain();
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+
+    // A write clears a counter
+    expect_write(port_register(0, REG_ERROR_KEEP), 32'hFFFF_FFFF, 1'b0, "ERROR_KEEP[0]");
+    expect_read(port_register(0, REG_ERROR_KEEP), 0, 1'b0, "ERROR_KEEP[0] after clear");
+    figure("errored frames", $sformatf("%0d, counted per port and kind", scoreboard.errored_total));
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
+  // TAIL DROP
+  task automatic test_tail_drop(input int cycles);
+    int free_at_full;
+    int held_at_full;
+    int value;
+    longint start;
+    watchdog_limit = longint'(cycles) + 200_000;
+    expect_write(REG_CONTROL, 0, 1'b0, "CONTROL");
+    pause_directed <= '1;
+    traffic.dest_mode = DEST_RANDOM_UNICAST;
+    start = cycle;
+    start_traffic();
+    repeat (cycles) @(posedge clk);
+    traffic.running = 1'b0;
+    while (ingress_idle != '1) @(posedge clk);
+    repeat (300) @(posedge clk);
+
+    // Status at full, for the model to check
+    sample_register(REG_FREE_CELLS, free_at_full);
+    sample_register(REG_HELD_CELLS, held_at_full);
+    sample_register(REG_FREE_ENTRIES, value);
+    sample_register(REG_HELD_ENTRIES, value);
+    sample_register(REG_MAX_QUEUE, value);
+
+    pause_directed <= '0;
+    stop_and_drain();
+    check_statistics();
+    check_model(1'b0);
+    if (scoreboard.missing_total() == 0) fail("no copy was dropped, so the buffer never filled");
+    figure("copies dropped by tail drop", $sformatf(
+           "%0d of %0d",
+           scoreboard.missing_total(),
+           longint'(scoreboard.missing_total()) + scoreboard.frames_out
+           ));
+    figure("FREE_CELLS and HELD_CELLS at full", $sformatf("%0d and %0d", free_at_full, held_at_full
+           ));
+    figure("model admission decisions", $sformatf(
+           "%0d first cells, %0d of them within the timing margin, %0d later cells within it",
+           model.decisions,
+           model.uncertain_first,
+           model.uncertain_decisions - model.uncertain_first
+           ));
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
+  // RESET UNDER TRAFFIC
+  task automatic test_reset_traffic(input int cycles);
+    int data;
+    bit error;
+    bit apb_done = 1'b0;
+    longint start;
+    watchdog_limit = 3 * longint'(cycles) + 100_000;
+    traffic.dest_mode = DEST_PERMUTATION;
+    start = cycle;
+    start_traffic();
+    repeat (cycles + rng.range(0, cycles / 2)) @(posedge clk);
+
+    // Reset alone, asserted between edges
+    #(CLOCK_PERIOD * 0.3);
+    rst_n = 1'b0;
+    traffic_enable = 1'b0;
+    figure("reset asserted", $sformatf(
+           "cycle %0d, with %0d copies in flight", cycle, scoreboard.outstanding));
+    scoreboard.reset_epoch(cycle);
+    repeat (4) @(posedge clk);
+    #(CLOCK_PERIOD * 0.4);
+    rst_n = 1'b1;
+
+    // One 64-byte frame per port, offered in the first cycle after reset
+    traffic.running = 1'b0;
+    traffic.paced = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      traffic.add_directed(traffic.make_frame(p, 64, NUM_CLASSES - 1, 1 << traffic.permutation[p]));
+    end
+    @(posedge clk);
+    @(posedge clk);
+    traffic_enable <= 1'b1;
+    @(posedge clk);
+    fork
+      begin
+        apb_read(REG_ID, data, error);
+        apb_done = 1'b1;
+      end
+    join_none
+    @(posedge clk);
+    if (s_axis_tready != '1) begin
+      fail($sformatf("s_axis_tready %0h in the first cycle after reset", s_axis_tready));
+    end
+    if (s_axis_tvalid != '1) fail("testbench: no beat offered in the first cycle after reset");
+    if (m_axis_tready != '1 || m_axis_tvalid != '0) begin
+      fail($sformatf(
+           "egress in the first cycle after reset: tvalid %0h tready %0h",
+           m_axis_tvalid,
+           m_axis_tready
+           ));
+    end
+    while (!apb_done) @(posedge clk);
+    if (error || data != ID_VALUE) begin
+      fail($sformatf(
+           "APB read of ID set up in the first cycle after reset: %08h, PSLVERR %0b", data, error));
+    end
+
+    // Traffic again, then everything after the reset must arrive
+    traffic.paced = 1'b1;
+    traffic.running = 1'b1;
+    repeat (cycles) @(posedge clk);
+    stop_and_drain();
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
+  // REGISTERS
+  typedef struct {
+    bit write;
+    int addr;
+    int data;
+    bit error;
+    string name;
+  } register_step_t;
+
+  register_step_t steps[$];
+
+  function automatic void step_read(int addr, int expected, bit error, string name);
+    steps.push_back('{1'b0, addr, expected, error, name});
+  endfunction
+
+  function automatic void step_write(int addr, int data, bit error, string name);
+    steps.push_back('{1'b1, addr, data, error, name});
+  endfunction
+
+  task automatic test_registers();
+    int checked;
+    int unmapped [$];
+    int read_only[$];
+    watchdog_limit = 200_000;
+
+    // Reset values
+    step_read(REG_ID, ID_VALUE, 1'b0, "ID");
+    step_read(REG_BUILD, BUILD_VALUE, 1'b0, "BUILD");
+    step_read(REG_CONTROL, 1, 1'b0, "CONTROL");
+    step_read(REG_FREE_CELLS, NUM_CELLS, 1'b0, "FREE_CELLS");
+    step_read(REG_FREE_ENTRIES, NUM_CELLS, 1'b0, "FREE_ENTRIES");
+    step_read(REG_HELD_CELLS, NUM_PORTS * PROTECTED_RESERVE, 1'b0, "HELD_CELLS");
+    step_read(REG_HELD_ENTRIES, NUM_PORTS * PROTECTED_RESERVE, 1'b0, "HELD_ENTRIES");
+    step_read(REG_MAX_QUEUE, 0, 1'b0, "MAX_QUEUE");
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      step_read(REG_CLASS_LIMIT + 4 * c, NUM_CELLS, 1'b0, $sformatf("CLASS_LIMIT[%0d]", c));
+      step_read(REG_QUANTUM + 4 * c, 2048, 1'b0, $sformatf("QUANTUM[%0d]", c));
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      step_read(REG_RESERVE + 4 * q, reset_reserve(q), 1'b0, $sformatf("RESERVE[%0d]", q));
+      step_read(REG_DROP_COUNT + 4 * q, 0, 1'b0, $sformatf("DROP_COUNT[%0d]", q));
+      step_read(REG_PUSHOUT_COUNT + 4 * q, 0, 1'b0, $sformatf("PUSHOUT_COUNT[%0d]", q));
+      step_read(REG_WATERMARK + 4 * q, 0, 1'b0, $sformatf("WATERMARK[%0d]", q));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int offset = 0; offset <= REG_ERROR_KEEP; offset += 4) begin
+        step_read(port_register(p, offset), 0, 1'b0, $sformatf("port %0d offset %0h", p, offset));
+      end
+    end
+
+    // Unmapped addresses
+    unmapped = '{
+        'h000C,
+        'h0024,
+        'h003C,
+        REG_CLASS_LIMIT + 4 * NUM_CLASSES,
+        'h007C,
+        REG_QUANTUM + 4 * NUM_CLASSES,
+        'h0100,
+        'h03FC,
+        REG_RESERVE + 4 * NUM_QUEUES,
+        REG_DROP_COUNT + 4 * NUM_QUEUES,
+        REG_PUSHOUT_COUNT + 4 * NUM_QUEUES,
+        REG_WATERMARK + 4 * NUM_QUEUES,
+        'h1FFC,
+        'h2014,
+        'h2018,
+        'h201C,
+        port_register(NUM_PORTS, 0),
+        'h3000,
+        'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      step_read(unmapped[i], 0, 1'b1, $sformatf("unmapped %04h", unmapped[i]));
+      step_write(unmapped[i], 32'hFFFF_FFFF, 1'b1, $sformatf("unmapped %04h", unmapped[i]));
+    end
+
+    // Writes to read-only registers change nothing
+    read_only = '{
+        REG_ID,
+        REG_BUILD,
+        REG_FREE_CELLS,
+        REG_FREE_ENTRIES,
+        REG_HELD_CELLS,
+        REG_HELD_ENTRIES,
+        REG_MAX_QUEUE
+    };
+    foreach (read_only[i]) begin
+      step_write(read_only[i], 32'h0000_0000, 1'b1, $sformatf("read-only %04h", read_only[i]));
+    end
+    step_read(REG_ID, ID_VALUE, 1'b0, "ID after a write");
+    step_read(REG_BUILD, BUILD_VALUE, 1'b0, "BUILD after a write");
+    step_read(REG_FREE_CELLS, NUM_CELLS, 1'b0, "FREE_CELLS after a write");
+    step_read(REG_HELD_CELLS, NUM_PORTS * PROTECTED_RESERVE, 1'b0, "HELD_CELLS after a write");
+
+    // Fields and unused bits
+    step_write(REG_CONTROL, 32'hFFFF_FFFE, 1'b0, "CONTROL");
+    step_read(REG_CONTROL, 0, 1'b0, "CONTROL after writing FFFFFFFE");
+    step_write(REG_CONTROL, 32'hFFFF_FFFF, 1'b0, "CONTROL");
+    step_read(REG_CONTROL, 1, 1'b0, "CONTROL after writing FFFFFFFF");
+    step_write(REG_CLASS_LIMIT, 32'hFFFF_FFFF, 1'b0, "CLASS_LIMIT[0]");
+    step_read(REG_CLASS_LIMIT, COUNT_MASK, 1'b0, "CLASS_LIMIT[0] after writing FFFFFFFF");
+    step_write(REG_CLASS_LIMIT, NUM_CELLS, 1'b0, "CLASS_LIMIT[0]");
+    step_write(REG_QUANTUM, 100, 1'b0, "QUANTUM[0]");
+    step_read(REG_QUANTUM, 2048, 1'b0, "QUANTUM[0] after writing 100");
+    step_write(REG_QUANTUM, 2047, 1'b0, "QUANTUM[0]");
+    step_read(REG_QUANTUM, 2048, 1'b0, "QUANTUM[0] after writing 2047");
+    step_write(REG_QUANTUM, 2049, 1'b0, "QUANTUM[0]");
+    step_read(REG_QUANTUM, 2049, 1'b0, "QUANTUM[0] after writing 2049");
+    step_write(REG_QUANTUM, 32'hFFFF_FFFF, 1'b0, "QUANTUM[0]");
+    step_read(REG_QUANTUM, 32'hFFFF, 1'b0, "QUANTUM[0] after writing FFFFFFFF");
+    step_write(REG_QUANTUM, 2048, 1'b0, "QUANTUM[0]");
+
+    // Reserves show in HELD_CELLS and HELD_ENTRIES
+    step_write(REG_RESERVE, 32'hFFFF_E00A, 1'b0, "RESERVE[0]");
+    step_read(REG_RESERVE, 10, 1'b0, "RESERVE[0] after writing FFFFE00A");
+    step_read(REG_HELD_CELLS, NUM_PORTS * PROTECTED_RESERVE + 10, 1'b0,
+              "HELD_CELLS after RESERVE[0] became 10");
+    step_read(REG_HELD_ENTRIES, NUM_PORTS * PROTECTED_RESERVE + 10, 1'b0,
+              "HELD_ENTRIES after RESERVE[0] became 10");
+    step_write(REG_RESERVE, 0, 1'b0, "RESERVE[0]");
+    step_read(REG_RESERVE + 4 * (NUM_QUEUES - 1), PROTECTED_RESERVE, 1'b0, "the last RESERVE");
+
+    // Address bits 1:0 are ignored
+    step_read(REG_ID + 3, ID_VALUE, 1'b0, "ID at offset 3");
+    step_write(REG_CONTROL + 2, 0, 1'b0, "CONTROL at offset 2");
+    step_read(REG_CONTROL + 1, 0, 1'b0, "CONTROL at offset 1");
+    step_write(REG_CONTROL, 1, 1'b0, "CONTROL");
+
+    // Statistics clear on write
+    step_write(REG_DROP_COUNT, 32'h1234, 1'b0, "DROP_COUNT[0]");
+    step_read(REG_DROP_COUNT, 0, 1'b0, "DROP_COUNT[0] after a write");
+    step_write(REG_WATERMARK, 32'h1234, 1'b0, "WATERMARK[0]");
+    step_read(REG_WATERMARK, 0, 1'b0, "WATERMARK[0] after a write");
+    step_write(port_register(NUM_PORTS - 1, REG_ERROR_KEEP), 5, 1'b0, "the last ERROR_KEEP");
+    step_read(port_register(NUM_PORTS - 1, REG_ERROR_KEEP), 0, 1'b0, "the last ERROR_KEEP");
+
+    foreach (steps[i]) begin
+      if (steps[i].write) expect_write(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
+      else expect_read(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
+    end
+
+    // Back-to-back transfers, with psel held high from one access phase into the next setup
+    checked = steps.size();
+    u_apb.back_to_back = 1'b1;
+    steps.delete();
+    step_read(REG_ID, ID_VALUE, 1'b0, "ID, back to back");
+    step_read(REG_BUILD, BUILD_VALUE, 1'b0, "BUILD, back to back");
+    step_write(REG_CONTROL, 0, 1'b0, "CONTROL, back to back");
+    step_read(REG_CONTROL, 0, 1'b0, "CONTROL, back to back");
+    step_read('h000C, 0, 1'b1, "unmapped 000C, back to back");
+    step_write(REG_CONTROL, 1, 1'b0, "CONTROL, back to back");
+
+    // A read samples in its setup cycle. Right behind a RESERVE write that is the first cycle after
+    // it, which still shows the old held count. The next read samples in the fourth cycle, after
+    // the third cycle from which HELD_CELLS shows the new reserve.
+    step_write(REG_RESERVE + 4, 5, 1'b0, "RESERVE[1], back to back");
+    step_read(REG_HELD_CELLS, NUM_PORTS * PROTECTED_RESERVE, 1'b0,
+              "HELD_CELLS in the first cycle after RESERVE[1] became 5");
+    // Queue 1 is a protected-class queue in the two-class build, so its reset reserve is replaced
+    step_read(REG_HELD_CELLS,
+              NUM_PORTS * PROTECTED_RESERVE + 5 - ((NUM_CLASSES == 2) ? PROTECTED_RESERVE : 0), 1'b0,
+              "HELD_CELLS in the fourth cycle after RESERVE[1] became 5");
+    step_write(REG_RESERVE + 4, 0, 1'b0, "RESERVE[1], back to back");
+    foreach (steps[i]) begin
+      if (steps[i].write) expect_write(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
+      else expect_read(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
+    end
+    u_apb.back_to_back = 1'b0;
+    u_apb.end_burst();
+    figure("APB transfers checked", $sformatf(
+           "%0d, with %0d unmapped addresses, then %0d back to back",
+           checked,
+           unmapped.size(),
+           steps.size()
+           ));
+    pass();
+  endtask
+
+  // SMALL BUILD
+  task automatic test_small_random(input int cycles);
+    longint start;
+    watchdog_limit = longint'(cycles) + 100_000;
+    foreach (setup.sink_mode[p]) setup.backpressure_percent[p] = (p % 2 == 1) ? 20 : 0;
+    traffic.dest_mode = DEST_RANDOM_UNICAST;
+    traffic.max_length = 512;
+    traffic.load_percent = 60;
+    start = cycle;
+    start_traffic();
+    repeat (cycles) @(posedge clk);
+    stop_and_drain();
+    check_statistics();
+    check_model(1'b0);
+    figure("copies dropped", $sformatf(
+           "%0d of %0d",
+           scoreboard.missing_total(),
+           longint'(scoreboard.missing_total()) + scoreboard.frames_out
+           ));
+    figure("model admission decisions", $sformatf(
+           "%0d first cells, %0d of them within the timing margin, %0d later cells within it",
+           model.decisions,
+           model.uncertain_first,
+           model.uncertain_decisions - model.uncertain_first
+           ));
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
+  // TEST SELECTION
+  initial begin
+    int cycles;
+    rst_n = 1'b1;
+    traffic_enable = 1'b0;
+    pause_directed = '0;
+    watchdog_limit = 1_000_000;
+    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "none";
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 0;
+    test_name = {BUILD_NAME, "_", test};
+    rng = new(longint'(seed) + 5);
+    setup = new(NUM_PORTS);
+    scoreboard = new(NUM_PORTS, NUM_CLASSES);
+    traffic = new(NUM_PORTS, NUM_CLASSES, seed, scoreboard);
+    model = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, EXACT_VICTIM ? VICTIM_EXACT : VICTIM_QUASI);
+    $display("%s: seed %0d", test_name, seed);
+
+    armed = 1'b0;
+    #1;
+    rst_n = 1'b0;
+
+    // Random initial state can hide the first asynchronous edge, so the quiet-in-reset checks
+    // start after one clock edge in reset.
+    @(posedge clk);
+    armed <= 1'b1;
+    repeat (3) @(posedge clk);
+    release_reset();
+
+    case (test)
+      "uc1_line_rate": test_line_rate((cycles != 0) ? cycles : 300_000, SINK_MAC);
+      "cut_through": test_line_rate((cycles != 0) ? cycles : 60_000, SINK_MAC_DEEP);
+      "backpressure_pause": test_backpressure_pause((cycles != 0) ? cycles : 60_000);
+      "ingress_errors": test_ingress_errors();
+      "tail_drop": test_tail_drop((cycles != 0) ? cycles : 400_000 / int'(NUM_PORTS));
+      "reset_traffic": test_reset_traffic((cycles != 0) ? cycles : 8_000);
+      "apb_registers": test_registers();
+      "random": test_small_random((cycles != 0) ? cycles : 30_000);
+      default: fail($sformatf("no test named %s", test));
+    endcase
+  end
+
+endmodule
