@@ -155,3 +155,20 @@ FIFO is nearly full.
 
 ``buffer_free_cells`` counts cells in the bank free FIFOs, the fresh counters, the chain FIFO and
 the walker. It is registered and falls by one at the edge of each write.
+
+Unit notes
+----------
+
+Each unit has its own engineering notes, with its pipeline, state and latencies: "Ingress cell
+assembler", "Cell buffer", "Queue manager", "Multicast replicator", "Admission and pushout engine",
+"Egress scheduler and reader" and "Registers and statistics". The proofs are described in "Mallow-TM
+formal verification" and the testbench in "Mallow-TM top-level verification".
+
+Headroom
+~~~~~~~~
+
+The cell headroom H must cover the cells that can be written between a pushout decision and the
+cycle in which its promise is counted, about ten cycles in this pipeline, as the admission engine's
+notes derive. We keep H at 32 cells, one maximum frame, or NUM_CELLS / 4 where that is smaller. The
+entry headroom H_e is 2 x NUM_PORTS, because two first cells can each promise NUM_PORTS entries
+before a pushed-out entry is counted free.

@@ -15,15 +15,15 @@ Queue state
 
 Every queue has these flops. DRR, the victim check and the port checks read nothing else.
 
-=================== ================ =========================================================
-flop                type             meaning
-=================== ================ =========================================================
-``queue_head``      ``entry_desc_t`` head entry and its frame description
-``queue_head_valid`` 1 bit           the head flops hold the current head
-``queue_tail``      ``entry_id_t``   last entry, the one whose RAM word the next append writes
-``queue_frames``    ``count_t``      copies in the list
-``queue_length``    ``count_t``      sum of the copies' cells
-=================== ================ =========================================================
+===================== ================ =========================================================
+flop                  type             meaning
+===================== ================ =========================================================
+``queue_head``        ``entry_desc_t`` head entry and its frame description
+``queue_head_valid``  1 bit            the head flops hold the current head
+``queue_tail``        ``entry_id_t``   last entry, the one whose RAM word the next append writes
+``queue_frames``      ``count_t``      copies in the list
+``queue_length``      ``count_t``      sum of the copies' cells
+===================== ================ =========================================================
 
 ``queue_head_valid`` is low while the queue is empty, and for one cycle after a removal that
 leaves the queue non-empty, while the new head is read from the entry RAM. Back-to-back removals
@@ -104,7 +104,7 @@ output     ``queue_buffer_chain`` = {frame id, record tail, record cells} and
 
 The pushout release FIFO is an ``mlw_fifo`` of 4 frame ids. Pushout releases wait in it for a cycle
 with no egress release and no chain pause, because egress releases are never held.
-``queue_admission_pushout_ready`` is high while the FIFO has a free slot and
+``queue_admission_p  ushout_ready`` is high while the FIFO has a free slot and
 ``buffer_queue_chain_pause`` is low. The FIFO takes the pushout in the cycle it is decided, so one
 free slot is enough and it never overflows. After the pause rises, at most two chains from releases
 already in the pipeline and the chains of egress releases still reach the chain FIFO.
