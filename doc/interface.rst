@@ -239,7 +239,8 @@ V16 keeps Max as the quasi-longest queue. Each append to q and each removal from
 with key[Max]. A removal from Max itself compares against a runner-up kept by a scan, which visits
 one queue per cycle. Max is a queue of the largest key within NUM_QUEUES cycles of the last change
 to any length, head or reserve. The engine decides each pushout from the Max and key of the
-previous cycle and the pushout enable of the current cycle. V8 takes Max from a two-stage pipelined maximum over all 64 keys,
+previous cycle and the pushout enable of the current cycle. In the cycles after a removal in which
+the new head of a queue is still being read, the head counts as a maximum frame in its key. V8 takes Max from a two-stage pipelined maximum over all 64 keys,
 which lags the keys by two cycles.
 
 Multicast

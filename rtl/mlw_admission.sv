@@ -204,14 +204,19 @@ module mlw_admission
   assign free_queue = queue_admission_free_record.charge.target[QUEUE_INDEX_W-1:0];
 
   // QUEUE KEYS
-  // key = len - reserve when the head frame can leave without taking the queue below its reserve
+  // key = len - reserve when the head frame can leave without taking the queue below its reserve.
+  // While the queue manager refreshes a head after a removal, the head is taken as a maximum frame,
+  // so a long queue keeps its key through back-to-back pushouts instead of dropping out of Max.
   always_comb begin
     for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
       logic [COUNT_W:0] excess;
+      count_t head_cells;
       excess = {1'b0, queue_length[queue]} - {1'b0, csr_reserve[queue]};
+      head_cells = queue_head_valid[queue] ? count_t'(queue_head[queue].frame.cells) :
+          count_t'(MAX_FRAME_CELLS);
       queue_key[queue] = '0;
-      if ((queue % NUM_CLASSES) != PROTECTED_CLASS && queue_head_valid[queue] && !excess[COUNT_W]
-          && excess[COUNT_W-1:0] >= count_t'(queue_head[queue].frame.cells)) begin
+      if ((queue % NUM_CLASSES) != PROTECTED_CLASS && queue_frames[queue] != '0 && !excess[COUNT_W]
+          && excess[COUNT_W-1:0] >= head_cells) begin
         queue_key[queue] = excess[COUNT_W-1:0];
       end
     end

@@ -79,8 +79,9 @@ module mlw_admission_checker
       if (reserve > int'(used_q[queue])) held_cells_now += reserve - int'(used_q[queue]);
       if (reserve > consumed) held_entries_now += reserve - consumed;
       key_now[queue] = 0;
-      if ((queue % NUM_CLASSES) != PROTECTED_CLASS && queue_head_valid[queue] &&
-          length >= reserve + int'(queue_head[queue].frame.cells)) begin
+      if ((queue % NUM_CLASSES) != PROTECTED_CLASS && queue_frames[queue] != '0 &&
+          length >= reserve + (queue_head_valid[queue] ? int'(queue_head[queue].frame.cells) :
+          int'(MAX_FRAME_CELLS))) begin
         key_now[queue] = length - reserve;
       end
       if (key_now[queue] > key_largest) key_largest = key_now[queue];

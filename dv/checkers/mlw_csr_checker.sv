@@ -51,38 +51,46 @@ module mlw_csr_checker
   end
 
   // RESET
+  // Random initial state makes PREADY meaningless before the first reset, so this check waits for
+  // one reset to be seen.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   a_pready_low_in_reset :
-  assert property (@(posedge clk) !checking |-> !pready)
+  assert property (@(posedge clk) reset_seen && !checking |-> !pready)
   else $error("PREADY high in reset");
 
   // SLAVE RESPONSE
   a_pready_in_access :
-  assert property (@(posedge clk) disable iff (!checking) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) pready |-> psel && penable)
   else $error("PREADY outside the access phase");
 
   a_pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (!checking) pslverr |-> pready)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) pslverr |-> pready)
   else $error("PSLVERR without PREADY");
 
   a_setup_not_ready :
-  assert property (@(posedge clk) disable iff (!checking) psel && !penable |=> !pready)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) psel && !penable |=> !pready)
   else $error("PREADY in the cycle after the setup phase");
 
   a_one_wait_state :
-  assert property (@(posedge clk) disable iff (!checking) psel && penable && !pready |=> pready)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) psel && penable && !pready |=> pready)
   else $error("PREADY not in the second access cycle");
 
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!checking) pready && pslverr |-> prdata == '0)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) pready && pslverr |-> prdata == '0)
   else $error("erroring transfer returned data");
 
   // MASTER STABILITY
   a_access_follows_setup :
-  assert property (@(posedge clk) disable iff (!checking) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) psel && !penable |=> psel && penable)
   else $error("setup phase not followed by the access phase");
 
   a_transfer_stable :
-  assert property (@(posedge clk) disable iff (!checking) psel && !pready |=> psel && $stable(
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) psel && !pready |=> psel && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -92,7 +100,7 @@ module mlw_csr_checker
   else $error("APB request changed inside a transfer");
 
   a_enable_held :
-  assert property (@(posedge clk) disable iff (!checking) psel && penable && !pready |=> penable)
+  assert property (@(posedge clk) disable iff (!checking || !reset_seen) psel && penable && !pready |=> penable)
   else $error("PENABLE dropped before PREADY");
 
   // COUNTERS NEVER WRAP
@@ -133,17 +141,17 @@ module mlw_csr_checker
       end
 
       a_drop_no_wrap :
-      assert property (@(posedge clk) disable iff (!checking)
+      assert property (@(posedge clk) disable iff (!checking || !reset_seen)
                        drop_cleared || drop_value >= drop_previous)
       else $error("DROP_COUNT of port %0d class %0d fell without a clear", port, class_index);
 
       a_pushout_no_wrap :
-      assert property (@(posedge clk) disable iff (!checking)
+      assert property (@(posedge clk) disable iff (!checking || !reset_seen)
                        pushout_cleared || pushout_value >= pushout_previous)
       else $error("PUSHOUT_COUNT of port %0d class %0d fell without a clear", port, class_index);
 
       a_watermark_no_fall :
-      assert property (@(posedge clk) disable iff (!checking)
+      assert property (@(posedge clk) disable iff (!checking || !reset_seen)
                        watermark_cleared || watermark_value >= watermark_previous)
       else $error("WATERMARK of port %0d class %0d fell without a write", port, class_index);
     end
@@ -162,7 +170,7 @@ module mlw_csr_checker
       end
 
       a_port_no_wrap :
-      assert property (@(posedge clk) disable iff (!checking)
+      assert property (@(posedge clk) disable iff (!checking || !reset_seen)
                        count_cleared || count_value >= count_previous)
       else $error("port %0d counter %0d fell without a clear", port, kind);
     end

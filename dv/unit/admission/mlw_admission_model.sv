@@ -215,8 +215,9 @@ class mlw_admission_model #(
     int held_entries_bound;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       key[queue] = 0;
-      if (queue % NUM_CLASSES != PROTECTED && head_valid[queue] &&
-          length[queue] - reserve[queue] >= head_cells[queue]) begin
+      if (queue % NUM_CLASSES != PROTECTED && frames[queue] > 0 &&
+          length[queue] - reserve[queue] >= (head_valid[queue] ? head_cells[queue] : FRAME_CELLS))
+          begin
         key[queue] = length[queue] - reserve[queue];
       end
     end
