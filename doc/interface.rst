@@ -135,10 +135,12 @@ empty. Frames of one queue always leave in the order they were enqueued.
 The protected-class latency bound is the customer's: class 7 sees an enqueue-to-first-byte latency
 of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
 follows. Let a protected-class frame's last ingress beat be accepted in cycle T, with no earlier
-protected-class frame waiting for the same egress port, and let E be T or, when the port is then
-sending a frame, the cycle in which that frame's tlast is accepted. The frame's first beat has
-tvalid high no later than cycle E + 64 while the egress port has ``egress_pause`` low and
-``m_axis_tready`` high.
+protected-class frame waiting for the same egress port. The frame is enqueued a few cycles after
+T, and a frame that the port chose before that is already in transmission. At the ports such a
+frame is one whose first beat comes no later than T + 32. Let E be T or, when the port is sending
+a frame at T or starts one by T + 32, the cycle in which that frame's tlast is accepted. The
+protected frame's first beat has tvalid high within 64 cycles after E, counting only cycles in
+which the port has ``egress_pause`` low and ``m_axis_tready`` high.
 
 Admission
 ---------

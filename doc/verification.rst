@@ -234,3 +234,228 @@ The tests are built with Verilator from the repository root, for example for V16
 Lint of the testbench uses ``verilator --lint-only -Wall``. Verilator reports class members as
 unused signals and classes outside their own file, and both warnings are left in place for the
 packages.
+
+Pushout and isolation tests
+---------------------------
+
+A second harness, ``mlw_pushout_harness``, drives the V16 and V8 tops (``mlw_tb_pushout_v16``,
+``mlw_tb_pushout_v8``) for use cases 2 and 3 and for the pushout corner cases. It reuses the MACs,
+monitors, checkers, APB master, scoreboard and reference model of the main testbench. Each test
+shapes its own stream by handing frames to the ingress MACs as directed frames, a few ahead. The
+bound checkers of ``dv/checkers`` are built in.
+
+Besides the ports, the harness watches four nets of the unit contract inside ``mlw_tm``: the pushout
+response (``queue_admission_response_valid``, ``_done`` and ``_queue``) and ``queue_length``. At
+every pushout that is done it checks that:
+
+* the victim is not a protected-class queue;
+* the victim's ``queue_length`` after the removal is at least its RESERVE. For six cycles after a
+  RESERVE write the lower of the old and new values is used, because decisions may still be in
+  flight on the old one;
+* no pushout is done from the second cycle after a CONTROL write that clears the pushout enable
+  until the enable is written back.
+
+It also records the ratio of the victim's length in the cycle of the request to the longest
+non-protected queue in that cycle.
+
+Every test ends like the main tests. After the drain, DROP_COUNT plus PUSHOUT_COUNT of each queue
+must equal the copies that never left, PUSHOUT_COUNT must equal the pushouts seen on the response,
+RX_FRAMES and TX_FRAMES must match the monitors, and FREE_CELLS and FREE_ENTRIES must read NUM_CELLS.
+The model then replays the events in its port-following mode and must allow every loss.
+
+Use case 2 compares the block with the model running its own decisions. A subclass,
+``mlw_pushout_model`` in ``mlw_pushout_pkg``, takes the block's arrivals and lets the model's egress
+ports send whenever the block's ports send. When the model no longer holds the copy that the block
+sent, the head of the same queue (or the port's longest queue) is sent in its place, so both drain
+at the same rate. The model is run once with exact and once with quasi victim selection.
+
+Use case 3 checks the latency bound of the interface specification (Scheduling) per protected-class
+frame. E is the ingress tlast cycle T, or the tlast cycle of the frame that the egress port was
+sending at T, counted from its first beat to its tlast. Only cycles with ``egress_pause`` low and
+``m_axis_tready`` high count towards the 64 cycles. A frame is not measured when an earlier
+protected-class frame for the same port was still waiting at T.
+
+================================ ===========================================================================
+test                             what it checks
+================================ ===========================================================================
+hot_spot (V16, V8)               Use case 2. 150,000 cycles. Four outputs each get 1.5 times line rate from
+                                 on/off sources with geometric bursts of 20 cells on average, classes 0 to 6,
+                                 and the other outputs get 20% from the remaining sources. Frame loss within
+                                 10% (relative) of the model's exact pushout
+isolation (V16, V8)              Use case 3. 120,000 cycles. Every source sends classes 0 to 6 at 85% load to
+                                 the even outputs, and four sources add protected-class frames (10% of their
+                                 frames, 64 to 512 bytes) for one output each. Classes 0 to 2 of the even
+                                 outputs have a RESERVE of 40. No protected-class loss, the latency bound
+pushout_toggle (V16)             The isolation traffic without protected frames. CONTROL clears the pushout
+                                 enable after 25,000 cycles and sets it 25,000 cycles later. No pushout while
+                                 disabled, pushouts before and after
+reserve_rewrite (V16)            The hot-spot traffic. From the middle of the run, RESERVE of a random hot
+                                 queue is rewritten to 0, 8, 64 or 300 every 20 to 400 cycles
+own_queue (V16)                  Every source sends 1,000-byte class 0 frames to a paused output, so the only
+                                 victim is the arrivals' own queue. No pushout elsewhere, and each source loses
+                                 its oldest frames
+small_victims (V16, V8)          1,600 one-cell frames in one paused queue, with a RESERVE of 1,600 on an idle
+                                 queue to shrink the pool, then 24 maximum frames into another paused queue.
+                                 None of them dropped, and no pushout of another queue
+head_in_transmission (V16)       One source queues 110 frames of 1,024 bytes behind a paused output. The
+                                 output resumes into a sink ready 2% of cycles, and other sources force
+                                 pushouts while the head is sent. The head arrives whole and the frame behind
+                                 it is pushed out
+================================ ===========================================================================
+
+``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
+queue.
+
+Results
+~~~~~~~
+
+The figures below come from ``make test DIR=dv/tb/pushout_v16`` and ``DIR=dv/tb/pushout_v8``.
+
+============================================== ================== ==================
+figure                                         V16                V8
+============================================== ================== ==================
+hot_spot frame loss, block                     0.1697             0.1877
+hot_spot frame loss, model with exact pushout  0.1691             0.1866
+hot_spot loss relative to exact pushout        +0.4%              +0.6%
+mean victim length over longest queue length   0.992 (target 0.9) 0.999
+isolation protected-class loss                 0 of 87
+isolation pushouts checked against reserves    930, none below
+============================================== ================== ==================
+
+Open findings:
+
+* isolation fails the latency bound on three of 80 frames. In the first, a protected-class frame for
+  port 2 has its ingress tlast in cycle 19,655 while the port is idle, a class 0 frame starts on the
+  port in cycle 19,663, and the protected frame starts only after that frame, in cycle 20,656. The
+  port chose before the protected copy was appended, and the interface specification counts E from
+  T in that case.
+* small_victims fails on V16 and V8. With the one-cell queue at about 1,600 cells and every other
+  queue at most 352, every third pushout goes to the 2,000-byte queue instead (on V16 the first in
+  cycle 1,982, after two back-to-back removals from the one-cell queue).
+* isolation fails the same way on V8 (two frames, the first for port 6 with tlast in cycle 4,305).
+* The port-following model finds copies lost that it admits for certain in hot_spot, reserve_rewrite,
+  pushout_toggle and head_in_transmission (one to six copies per test). The block counts them in
+  DROP_COUNT, while the model with exact pushout drops none. The model removes every copy that never
+  left as soon as the pool is near the headroom, so its free count can run ahead of the block's, and
+  these findings do not yet separate a late-cell drop of the block from that effect.
+
+Multicast tests
+---------------
+
+The multicast tests drive V16 through a harness of their own, ``mlw_multicast_harness``, built from
+the same MACs, monitors, stream and APB checkers, APB master and scoreboard as the main harness. The
+thin top ``mlw_tb_multicast_v16`` connects it to ``mlw_tm_v16``, and the tests are listed in
+``dv/tb/multicast_v16/tests.txt``. The file list also takes the bound checkers of the design, so the
+block's own conservation and protocol assertions run on every cycle.
+
+Traffic comes from a frame source in ``mlw_multicast_pkg``. It keeps the directed queue of every
+active port topped up with frames drawn from that port's profile, so the generic generator stays
+stopped. A profile gives the fan-out, the frame length range, the class range, the load and an
+optional frame count. The fan-out is one of:
+
+* broadcast to every port;
+* a random bitmap with at least two ports;
+* a fixed number of distinct random ports;
+* a fixed bitmap, which also gives unicast.
+
+Internal nets
+~~~~~~~~~~~~~
+
+The top reads four nets of the unit contract inside ``mlw_tm`` and hands them to the harness. They
+are only counted and bounded, and never used as expected values.
+
+=================================================== ===================================================
+net                                                 use
+=================================================== ===================================================
+``replicator_queue_append_valid``                   appends per cycle, and the longest run without one
+``queue_admission_response_valid`` and ``_done``    pushouts per cycle
+``buffer_free_cells``                               at most NUM_CELLS, and NUM_CELLS after the drain
+``queue_free_entries``                              at most NUM_CELLS, and the start of the rate window
+=================================================== ===================================================
+
+Checks
+~~~~~~
+
+Every copy that leaves is checked by the egress monitor and the scoreboard as in the main harness:
+byte-exact, sent once per destination, and in order within its queue. After the traffic stops and
+the ports drain, every test reads DROP_COUNT and PUSHOUT_COUNT of every queue, and their sum must
+equal the copies of that queue that never left. RX_FRAMES and TX_FRAMES must equal the monitors'
+counts, and FREE_CELLS and FREE_ENTRIES must read NUM_CELLS.
+
+The length of a quiet queue is read by writing its WATERMARK, which loads the current length, and
+reading it back.
+
+The reference model does not model the replicator FIFO limit or the time a frame waits for its
+appends. Under broadcast overload both decide which copies are refused, so the model's follow mode
+would report false findings there. Only ``paused_two_copy`` runs the model, in exact mode on its
+own decisions, over the events up to the end of the fill, where neither effect occurs.
+
+Tests
+~~~~~
+
+============================ ======================================================================
+test                         stimulus and pass rule
+============================ ======================================================================
+v16_uc4_broadcast_rate       Use case 4. Every port sends broadcast at line rate, 64 to 128 bytes,
+                             classes 0 to 6. The window opens 1,000 cycles after the free entries
+                             fall to NUM_CELLS / 8 (the protected-class entry reserves) plus
+                             4 x H_e, and lasts 20,000 cycles. Appends in the window must be at
+                             least 0.99 per cycle (63.4 million per second)
+v16_uc4_mixed_rate           The same with the odd ports sending random multicast bitmaps
+v16_pushout_while_sending    A 2,048-byte frame for ports 0 and 1. Port 0 is paused and port 1 is a
+                             plain sink ready 1% of cycles. A unicast flood into port 0 class 0
+                             fills the pool and pushes port 0's copy out while port 1 sends. Then
+                             FREE_CELLS must equal NUM_CELLS less queue 0's length less the
+                             frame's 32 cells. Unicast traffic to ports 4 and up then reuses the
+                             free cells for 6,000 cycles while at least 16 beats of the frame are
+                             still to leave, so a cell freed early would show in its data. Once
+                             port 1 has sent it, FREE_CELLS must equal NUM_CELLS less queue 0's
+                             length
+v16_broadcast_protected      30,000 cycles. Ports 0 to 13 send broadcast, 64 to 512 bytes, classes
+                             0 to 6, at line rate. Ports 14 and 15 send protected-class unicast to
+                             ports 3 and 9 at 30% load. No protected-class copy may be lost, and
+                             some copy of the other classes must be
+v16_fanout2_overload         40,000 cycles of line rate on every port, 64 to 2,000 bytes, all
+                             classes, two random destinations per frame, 20% extra backpressure on
+                             a quarter of the sinks. The buffer turns over about five times
+v16_fanout16_overload        The same with broadcast
+v16_paused_two_copy          Ports 0 and 1 are paused. Ports 2 to 15 send 114 two-copy frames of
+                             2,048 bytes in class 0, two more than the shared pool holds. The
+                             copies lost must be within two of the model's exact pushout on the
+                             same events
+v16_reset_multicast          Random multicast at line rate, a reset between edges in mid-traffic,
+                             then a 64-byte multicast frame on every ingress port, an idle egress
+                             with tready high and an APB read of ID, all in the first cycle after
+                             reset. Traffic again, and every copy after the reset is delivered or
+                             counted
+============================ ======================================================================
+
+``+CYCLES`` overrides the traffic time, or the rate window in the use case 4 tests. Figure lines name
+the make target that runs the test, for example ``make test TEST=v16_uc4_broadcast_rate``.
+
+Results
+~~~~~~~
+
+Measured on the design as it stands, from the lists' seeds.
+
+============================ ==========================================================================
+test                         figures
+============================ ==========================================================================
+v16_uc4_broadcast_rate       0.952 appends per cycle (60.9 million per second), 0.694 pushouts and
+                             0.256 copies sent per cycle, at most 13 cycles without an append.
+                             Fails the rate rule
+v16_uc4_mixed_rate           0.964 appends per cycle (61.7 million per second), 0.692 pushouts and
+                             0.271 copies sent per cycle, at most 18 cycles without an append.
+                             Fails the rate rule
+v16_pushout_while_sending    FREE_CELLS 576 with 3,488 cells in queue 0 while the frame was in
+                             transit, 75 of its 256 beats still to leave after the churn
+v16_broadcast_protected      no protected-class copy lost, 36,619 other copies lost
+v16_fanout2_overload         822 of 2,424 copies lost, five buffer turnovers
+v16_fanout16_overload        14,645 of 19,328 copies lost, five buffer turnovers
+v16_paused_two_copy          8 copies lost (4 frames, both copies each), exact pushout also 8.
+                             Max was queue 0
+v16_reset_multicast          2,158 copies in flight at the reset, none lost or miscounted after it
+============================ ==========================================================================
+
+In the rate tests the pushouts and the copies sent add up to the appends, while the free entries
+stay at their headroom, so the removals set the rate.

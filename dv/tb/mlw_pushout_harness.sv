@@ -50,6 +50,7 @@ module mlw_pushout_harness
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
   localparam int PROTECTED_RESERVE = NUM_CELLS / (8 * NUM_PORTS);
+  localparam int ENQUEUE_WINDOW = 32;  // interface specification, "Scheduling"
 
   longint cycle;
   int reset_edges;
@@ -244,6 +245,7 @@ module mlw_pushout_harness
   real ratio_sum;
   longint ratio_count;
   int reserve_slack_min;
+  bit pushout_trace;
 
   initial begin
     pushout_total = 0;
@@ -252,6 +254,7 @@ module mlw_pushout_harness
     ratio_sum = 0.0;
     ratio_count = 0;
     reserve_slack_min = NUM_CELLS;
+    pushout_trace = $test$plusargs("PUSHOUT_TRACE");
     foreach (pushout_seen[q]) pushout_seen[q] = 0;
   end
 
@@ -292,6 +295,10 @@ module mlw_pushout_harness
           longest = previous_length[other];
       end
       ratio_sum += (longest > 0) ? real'(previous_length[q]) / real'(longest) : 1.0;
+      if (pushout_trace) begin
+        $display("pushout cycle %0d: queue %0d from %0d cells to %0d, longest queue %0d cells", cycle,
+                 q, previous_length[q], queue_length[q], longest);
+      end
       ratio_count++;
       pushout_seen[q]++;
       pushout_total++;
@@ -318,6 +325,10 @@ module mlw_pushout_harness
   int latency_skipped;
   longint latency_raw_max;
   longint latency_ready_max;
+  int latency_violations;
+  string latency_first_violation;
+  int interval_class[NUM_PORTS][INTERVALS];
+  int start_class[NUM_PORTS];
   mlw_statistic protected_latency;
 
   initial begin
@@ -325,6 +336,7 @@ module mlw_pushout_harness
     latency_skipped = 0;
     latency_raw_max = 0;
     latency_ready_max = 0;
+    latency_violations = 0;
     protected_latency = new();
     foreach (presented[p]) begin
       presented[p] = 1'b0;
@@ -343,6 +355,7 @@ module mlw_pushout_harness
     longint t = f.last_cycle;
     longint e = t;
     longint ready;
+    int last = (interval_next[port] + INTERVALS - 1) % INTERVALS;
 
     // An earlier protected-class frame still waiting at T voids the bound
     if (protected_last_t[port] >= 0 && protected_last_t[port] < t && protected_last_f[port] > t) begin
@@ -357,8 +370,11 @@ module mlw_pushout_harness
       end
     end
 
+    // A frame that starts within the enqueue window was chosen before the protected frame was
+    // enqueued, so it counts as already in transmission.
     for (int i = 0; i < INTERVALS; i++) begin
-      if (interval_start[port][i] >= 0 && interval_start[port][i] <= t && t <= interval_end[port][i])
+      if (interval_start[port][i] >= 0 && interval_start[port][i] <= t + ENQUEUE_WINDOW &&
+          t <= interval_end[port][i])
         e = interval_end[port][i];
     end
     if (first - e >= HISTORY) begin
@@ -375,18 +391,25 @@ module mlw_pushout_harness
     end
     ready = ready_count[port] - ready_history[port][e%HISTORY];
     if (ready > LATENCY_BOUND) begin
-      fail($sformatf(
-           "port %0d: protected %s, tlast in at cycle %0d, E %0d, first beat at %0d: %0d ready cycles, bound %0d",
-           port,
-           frame_name(
-               f
-           ),
-           t,
-           e,
-           first,
-           ready,
-           LATENCY_BOUND
-           ));
+      latency_violations++;
+      if (latency_violations == 1) begin
+        latency_first_violation = $sformatf(
+            "port %0d: protected %s, tlast in at cycle %0d, E %0d, first beat at %0d: %0d ready cycles, bound %0d, after a class %0d frame sent from cycle %0d to %0d",
+            port,
+            frame_name(
+                f
+            ),
+            t,
+            e,
+            first,
+            ready,
+            LATENCY_BOUND,
+            interval_class[port][last],
+            interval_start[port][last],
+            interval_end[port][last]
+        );
+        $display("latency: %s", latency_first_violation);
+      end
     end
     latency_checked++;
     protected_latency.add(first - e);
@@ -407,6 +430,7 @@ module mlw_pushout_harness
         f = scoreboard.lookup(frame_key(int'(m_axis_tdata[p][7:0]), int'(m_axis_tdata[p][63:32])));
         presented[p]   = 1'b1;
         frame_start[p] = cycle;
+        start_class[p] = (f == null) ? -1 : f.class_id;
         if (f != null && f.class_id == NUM_CLASSES - 1) begin
           check_latency(p, f, cycle);
           protected_last_t[p] = f.last_cycle;
@@ -417,6 +441,7 @@ module mlw_pushout_harness
         presented[p] = 1'b0;
         interval_start[p][interval_next[p]] = frame_start[p];
         interval_end[p][interval_next[p]] = cycle;
+        interval_class[p][interval_next[p]] = start_class[p];
         interval_next[p] = (interval_next[p] + 1) % INTERVALS;
       end
     end
@@ -670,6 +695,12 @@ module mlw_pushout_harness
            ));
     if (model.failures.size() != 0) begin
       foreach (model.failures[i]) if (i < 20) $display("model: %s", model.failures[i]);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (model.drop_count[q] != drops_read[q] || model.pushout_count[q] != pushouts_read[q]) begin
+          $display("model: queue %0d, block %0d drops and %0d pushouts, model %0d and %0d", q,
+                   drops_read[q], pushouts_read[q], model.drop_count[q], model.pushout_count[q]);
+        end
+      end
       fail($sformatf("model: %s (%0d findings)", model.failures[0], model.failures.size()));
     end
   endtask
@@ -788,9 +819,10 @@ module mlw_pushout_harness
     end
     figure("protected-class frames lost", $sformatf("%0d of %0d", protected_lost, protected_sent));
     figure("protected-class first beat after E", $sformatf(
-           "%s, %0d frames checked, %0d skipped behind an earlier protected frame",
+           "%s, %0d frames checked, %0d over the bound, %0d skipped behind an earlier protected frame",
            protected_latency.text(),
            latency_checked,
+           latency_violations,
            latency_skipped
            ));
     figure("protected-class ready cycles from E to first beat", $sformatf(
@@ -798,6 +830,13 @@ module mlw_pushout_harness
     figure("pushouts checked against reserves", $sformatf(
            "%0d, smallest margin over the reserve %0d cells", pushout_total, reserve_slack_min));
     if (protected_lost != 0) fail($sformatf("%0d protected-class frames lost", protected_lost));
+    if (latency_violations != 0) begin
+      fail($sformatf(
+           "%0d protected-class frames over the latency bound, first %s",
+           latency_violations,
+           latency_first_violation
+           ));
+    end
     if (protected_sent == 0 || latency_checked == 0) fail("no protected-class frame was measured");
     if (pushout_total == 0) fail("no pushout happened, so classes 0 to 6 were not overloaded");
     check_model();
@@ -934,6 +973,13 @@ module mlw_pushout_harness
     drain();
     check_statistics();
     if (pushout_seen[victim] == 0) fail("no pushout of the one-cell queue");
+
+    // The victim stays at least twice as long as any other queue, so a removal from it can never
+    // lose Max to the runner-up
+    if (others != 0) begin
+      fail($sformatf(
+           "%0d pushouts of other queues while the one-cell queue was by far the longest", others));
+    end
     if (drops_read[arrival] != 0) begin
       fail($sformatf(
            "%0d maximum frames dropped while the one-cell queue could still be pushed out",
@@ -1025,13 +1071,16 @@ module mlw_pushout_harness
     $display("%s: seed %0d", test_name, seed);
 
     armed = 1'b0;
+    $assertoff;
     #1;
     rst_n = 1'b0;
 
     // Random initial state can hide the first asynchronous edge, so the quiet-in-reset checks
-    // start after one clock edge in reset.
+    // and the bound checkers start after one clock edge in reset.
     @(posedge clk);
     armed <= 1'b1;
+    #1;
+    $asserton;
     repeat (3) @(posedge clk);
     release_reset();
 
