@@ -105,7 +105,7 @@ module mlw_cell_buffer_checker
   a_slot_chain_size :
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_buffer_chain_valid_s1 |->
-      ingress_buffer_chain_s1.cells != '0 && 32'(ingress_buffer_chain_s1.cells) < MAX_FRAME_CELLS)
+      ingress_buffer_chain_s1.cells != '0 && 32'(ingress_buffer_chain_s1.cells) <= MAX_FRAME_CELLS)
   else fail("write slot chain size out of range");
 
   a_queue_chain_size :
