@@ -3,7 +3,8 @@ Mallow-TM design review
 
 The plan was read by reviewers who had no part in it and had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second reading of
-the plan and the requirements added six more cases, and writing the specification found four. Each
+the plan and the requirements added six more cases, writing the specification found four, and
+building and testing the units found four more. Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -29,7 +30,7 @@ Plan review
        state. A dequeue carries the head entry it expects. A pushout names only the queue and
        removes the current head if it is still eligible. A failing request is cancelled back to its
        source, and a dequeue wins over a pushout of the same queue in the same cycle.
-     - TEST_DR1
+     - Unit tests qm_small_directed and qm_full_directed, the queue manager's checker, proof mlw_queue_manager_local. No top-level directed test yet.
    * - 2
      - Broadcast 64-byte frames at line rate use up all entries while only about 300 cells are in
        use. No admission check fires and the replicator drops a protected-class copy that is within
@@ -38,7 +39,7 @@ Plan review
      - Entries are a second admission pool with free, promised and held entries and a headroom
        H_e. An entry shortage raises pushout demand. The replicator never drops, and an empty pool
        there is an assertion.
-     - TEST_DR2
+     - v16_broadcast_protected, the replicator's checker
    * - 3
      - Use case 4 needs one append per cycle, so pushouts must remove about 0.6 copies per cycle
        beside the egress dequeues. One removal port with two cycles per removal on a queue gives
@@ -47,7 +48,7 @@ Plan review
      - Separate dequeue and pushout ports on two copies of the entry RAM, whose word describes the
        successor entry in full, so removals run back to back on one queue. The entry free list
        takes two frees a cycle.
-     - TEST_DR3
+     - v16_uc4_fanout_rate, qm_full_pool
    * - 4
      - At fan-out 2 and full load the single write port of the frame record needs 1.1 writes per
        cycle. The release backlog grows without bound and cells never return.
@@ -55,7 +56,7 @@ Plan review
      - Completion writes the frame record, which only it writes. The release pipeline alone writes
        a release-count RAM, and a flop vector marks a new frame's count as zero. Releases that meet
        wait in a short FIFO that holds the pushout port, never the reader.
-     - TEST_DR4
+     - v16_fanout2_overload, v16_fanout16_overload, the block's conservation checker, qm_full_directed
    * - 5
      - A port commits a 2,048-byte class-0 frame while its current frame still has a cell to send.
        A protected-class frame arriving a cycle later waits for both, longer than its bound.
@@ -63,7 +64,7 @@ Plan review
      - A port chooses its next frame only when the last beat of its current frame is accepted, and
        the choice-to-first-beat latency is kept short. The eight-beat sink that line rate assumes is
        specified.
-     - TEST_DR5
+     - v16_uc1_line_rate, v8_uc1_line_rate, v16_isolation, v8_isolation, egress_priority
    * - 6
      - Max's head frame is larger than its excess over reserve, so Max cannot be pushed out.
        Frames are still accepted on the strength of pushout, and they drain the cells held for
@@ -72,7 +73,7 @@ Plan review
      - Max is tracked on key, the excess a pushout can really remove. Acceptance on the strength of
        pushout needs key[Max] above zero, and a cell outside reserve is written only while shared
        free is above zero, so held cells serve only frames within reserve.
-     - TEST_DR6
+     - Unit tests write_rule and pushout on three builds. The top-level case with Max paused is not built yet.
    * - 7
      - Admission looked at len only at the first cell. With pushout off, fifteen ports start
        maximum frames just above the headroom, use up the held protected-class cells and are then
@@ -81,7 +82,7 @@ Plan review
      - pending counts the written cells of frames still arriving for each accepted copy, every cell
        is decided in the write slot, and the pushout enable is read on every cell. Tail-drop mode
        covers the frames in flight (see row 14).
-     - TEST_DR7
+     - v16_tail_drop, v8_tail_drop, v16_reserve_rewrite, v16_pushout_toggle, unit tests tail_drop, tail_drop_reserve, tail_drop_full and reserve_rewrite
    * - 8
      - Two paused ports hold many two-copy multicast frames and one of their queues is Max. Each
        pushout removes a copy that frees nothing, and Max stays there until the scan comes round, so
@@ -90,7 +91,7 @@ Plan review
      - Pushout is driven by a level that counts only cells really promised. A multicast copy
        promises none. A removal from Max compares against a runner-up kept by the scan, so Max
        moves at once.
-     - TEST_DR8
+     - v16_paused_two_copy, v16_small_victims, v8_small_victims, unit tests max on three builds
 
 Second reading
 --------------
@@ -112,14 +113,14 @@ Second reading
      - The read-slot arbiter favours only the first two cells of a frame. Later cells are served
        round robin, so every port in mid-frame gets at least one read in NUM_PORTS and is delivered
        above 1 Gb/s. A deep cut-through sink is among the testbench models.
-     - TEST_R9
+     - v16_cut_through, v8_cut_through, egress_line_rate
    * - 10
      - Broadcast overload of lower classes fills the one replicator FIFO. A protected-class frame
        within its reserve finds no slot, or waits hundreds of cycles for its append.
      - requirement missed
      - The protected class has its own replicator FIFO and slot promises. It is served first and
        may be appended between two copies of another frame.
-     - TEST_R10
+     - replicator_protected, v16_broadcast_protected
    * - 11
      - All queues hold a frame at their reserve. Protected-class frames are dequeued, so held rises
        at once while free rises only as the cells are read. New protected-class frames within
@@ -127,14 +128,14 @@ Second reading
      - requirement missed
      - A cell is charged to at most one queue's reserve, from its write until it is free again, and
        held is computed from those charges. len still drives victim selection.
-     - TEST_R11
+     - Unit tests reserve and random on three builds
    * - 12
      - The block alone is reset while a MAC is in mid-frame on either side. The egress MAC joins two
        frames, and an ingress source that resumes in mid-frame has its fragment taken as a frame.
      - specification gap
      - The specification states that the MAC client logic on both sides is reset with the block and
        restarts at a frame boundary. The block cannot tell a resumed fragment from a frame.
-     - TEST_R12
+     - v16_reset_traffic, v8_reset_traffic, v16_reset_multicast
    * - 13
      - All queues have a reserve of eight and the ports are paused. Class-0 broadcasts use every
        shared entry while few cells are used. The entry trigger compares all free entries with H_e
@@ -142,7 +143,7 @@ Second reading
      - requirement missed
      - The entry trigger uses shared entries less the entries promised to accepted copies, plus the
        entries promised by pushouts in flight.
-     - TEST_R13
+     - Unit tests pushout on three builds
    * - 14
      - With pushout off, a protected-class frame with unused reserve is refused because shared free
        does not cover every frame in flight. With no frame in flight, a maximum frame is admitted on
@@ -151,7 +152,7 @@ Second reading
      - A frame whose charge queue has room in its reserve for a maximum frame is exempt. Any other
        new frame needs shared free to cover a maximum frame for itself and the rest of one for every
        frame in flight that is not exempt.
-     - TEST_R14
+     - Unit tests tail_drop_reserve and tail_drop_full, v16_tail_drop
 
 Specification
 -------------
@@ -172,7 +173,7 @@ Specification
      - target missed
      - A pushout names only the queue. The queue manager removes the head it holds at that cycle,
        with forwarding, and answers with what it removed.
-     - TEST_R15
+     - qm_full_directed, proof mlw_queue_manager_cover, v16_own_queue
    * - 16
      - The plan asked that tvalid stay high from the first beat to tlast while tready is high. A
        sink faster than line rate on every port asks for about two cells a cycle and no reader can
@@ -180,18 +181,61 @@ Specification
      - specification gap
      - The promise holds for sinks that take at most eight beats ahead of a 1 Gb/s drain. Deeper
        sinks are promised a delivery rate of at least 1 Gb/s, which keeps them from running empty.
-     - TEST_R16
+     - v16_cut_through, v8_cut_through
    * - 17
      - Frames that are complete but still wait in the replicator were counted in neither len nor
        pending, so a queue's reserve and limit ignored them.
      - requirement missed
      - pending counts a copy's cells until the copy is appended, in the same cycle as len takes
        them.
-     - TEST_R17
+     - Unit tests random on three builds
    * - 18
      - With a two-flop reset synchronizer the block cannot accept a beat in the cycle in which
        rst_n rises, so "the first cycle after reset" was undefined.
      - specification gap
      - The block leaves reset at the third rising edge after rst_n rises, and the cycle after that
        edge is the first cycle after reset.
-     - TEST_R18
+     - v16_reset_traffic, v8_reset_traffic, csr_first_access on three builds
+
+Integration
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 19
+     - The chain FIFO was planned at 1,024 chains. Sixty-four pushouts of 32-cell frames give the
+       walker 2,048 cycles of work while egress releases of one-cell frames keep arriving at one a
+       cycle, so the FIFO overflows and cells are lost.
+     - cell leak
+     - The chain FIFO holds NUM_CELLS chains, as many as there can be frames, and an assertion
+       checks that it never overflows.
+     - cell_buffer_burst, the buffer's checker
+   * - 20
+     - In tail-drop mode a frame within reserve was admitted with no room check. Two such frames
+       sharing a reserve, or a reserve smaller than the frame, let an admitted frame be cut.
+     - requirement missed
+     - Every first cell is checked in tail-drop mode, and exemption needs room for a maximum frame
+       in the charge queue after the frames already in flight there.
+     - Unit tests tail_drop_reserve and tail_drop_full, the admission checker's no-cut assertion
+   * - 21
+     - A queue's key fell to zero in each cycle in which its new head was still being read after
+       a removal, so Max moved to a shorter queue between two pushouts of the longest one.
+     - requirement missed
+     - During the refresh the head counts as a maximum frame in the key.
+     - v8_small_victims, v16_small_victims (still failing, see the known issues)
+   * - 22
+     - The protected-class bound was counted from the frame's last ingress beat. A port that was
+       idle then could start a lower-class frame a few cycles later, before the protected frame
+       was enqueued, and the bound was missed by the length of that frame.
+     - specification gap
+     - The bound counts from the enqueue, so a frame the port chose before it is already in
+       transmission. At the ports that is a frame starting within 32 cycles of the last ingress
+       beat.
+     - v16_isolation, v8_isolation
