@@ -117,6 +117,7 @@ the removed copy's description.
 * A dequeue carries the queue and the head entry the egress port expects. It is done when the queue
   is not empty and its head is that entry.
 * A pushout carries only the queue and is accepted while ``queue_admission_pushout_ready`` is high.
+  A pushout presented while ready is low is answered as cancelled.
   It removes the queue's current head when the queue is not empty, is not a protected-class queue,
   was not dequeued in the same cycle, and keeps ``length - head cells >= reserve``. Pushouts on one
   queue may follow each other every cycle.

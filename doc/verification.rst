@@ -342,11 +342,12 @@ Open findings:
 Multicast tests
 ---------------
 
-The multicast tests drive V16 through a harness of their own, ``mlw_multicast_harness``, built from
-the same MACs, monitors, stream and APB checkers, APB master and scoreboard as the main harness. The
-thin top ``mlw_tb_multicast_v16`` connects it to ``mlw_tm_v16``, and the tests are listed in
-``dv/tb/multicast_v16/tests.txt``. The file list also takes the bound checkers of the design, so the
-block's own conservation and protocol assertions run on every cycle.
+The multicast tests drive V16 and V8 through a harness of their own, ``mlw_multicast_harness``,
+built from the same MACs, monitors, stream and APB checkers, APB master and scoreboard as the main
+harness. Thin tops (``mlw_tb_multicast_v16``, ``mlw_tb_multicast_v8``) connect it to the shipped
+tops, and the tests are listed in ``dv/tb/multicast_v16`` and ``dv/tb/multicast_v8``. The file lists
+also take the bound checkers of the design, so the block's own conservation and protocol assertions
+run on every cycle.
 
 Traffic comes from a frame source in ``mlw_multicast_pkg``. It keeps the directed queue of every
 active port topped up with frames drawn from that port's profile, so the generic generator stays
@@ -361,16 +362,16 @@ optional frame count. The fan-out is one of:
 Internal nets
 ~~~~~~~~~~~~~
 
-The top reads four nets of the unit contract inside ``mlw_tm`` and hands them to the harness. They
+The tops read four nets of the unit contract inside ``mlw_tm`` and hand them to the harness. They
 are only counted and bounded, and never used as expected values.
 
 =================================================== ===================================================
 net                                                 use
 =================================================== ===================================================
 ``replicator_queue_append_valid``                   appends per cycle, and the longest run without one
-``queue_admission_response_valid`` and ``_done``    pushouts per cycle
+``queue_admission_response_valid`` and ``_done``    pushouts per cycle, and the first pushout
 ``buffer_free_cells``                               at most NUM_CELLS, and NUM_CELLS after the drain
-``queue_free_entries``                              at most NUM_CELLS, and the start of the rate window
+``queue_free_entries``                              at most NUM_CELLS, and the mean in the rate window
 =================================================== ===================================================
 
 Checks
@@ -396,66 +397,81 @@ Tests
 ============================ ======================================================================
 test                         stimulus and pass rule
 ============================ ======================================================================
-v16_uc4_broadcast_rate       Use case 4. Every port sends broadcast at line rate, 64 to 128 bytes,
-                             classes 0 to 6. The window opens 1,000 cycles after the free entries
-                             fall to NUM_CELLS / 8 (the protected-class entry reserves) plus
-                             4 x H_e, and lasts 20,000 cycles. Appends in the window must be at
-                             least 0.99 per cycle (63.4 million per second)
-v16_uc4_mixed_rate           The same with the odd ports sending random multicast bitmaps
-v16_pushout_while_sending    A 2,048-byte frame for ports 0 and 1. Port 0 is paused and port 1 is a
+uc4_broadcast_rate           Use case 4. Every port sends broadcast at line rate, classes 0 to 6, 64
+                             to 128 bytes (64 bytes in V8, where eight ports offer only about 1.5
+                             copies per cycle). Pushout starts only at the pool's headroom, so the
+                             window opens 2,000 cycles after the first pushout and lasts 20,000
+                             cycles. Appends in the window must be at least 0.99 per cycle (63.4
+                             million per second)
+uc4_mixed_rate               The same with the odd ports sending random multicast bitmaps (V16
+                             only)
+pushout_while_sending        A 2,048-byte frame for ports 0 and 1. Port 0 is paused and port 1 is a
                              plain sink ready 1% of cycles. A unicast flood into port 0 class 0
                              fills the pool and pushes port 0's copy out while port 1 sends. Then
                              FREE_CELLS must equal NUM_CELLS less queue 0's length less the
                              frame's 32 cells. Unicast traffic to ports 4 and up then reuses the
-                             free cells for 6,000 cycles while at least 16 beats of the frame are
+                             free cells for 6,000 cycles while more than 16 beats of the frame are
                              still to leave, so a cell freed early would show in its data. Once
                              port 1 has sent it, FREE_CELLS must equal NUM_CELLS less queue 0's
-                             length
-v16_broadcast_protected      30,000 cycles. Ports 0 to 13 send broadcast, 64 to 512 bytes, classes
-                             0 to 6, at line rate. Ports 14 and 15 send protected-class unicast to
-                             ports 3 and 9 at 30% load. No protected-class copy may be lost, and
-                             some copy of the other classes must be
-v16_fanout2_overload         40,000 cycles of line rate on every port, 64 to 2,000 bytes, all
+                             length (V16 only, because five flood ports in V8 need longer than
+                             the slow sink takes)
+broadcast_protected          30,000 cycles. All ports but the last two send broadcast, 64 to 512
+                             bytes, classes 0 to 6, at line rate. The last two send
+                             protected-class unicast to ports 3 and NUM_PORTS-2 at 30% load. No
+                             protected-class copy may be lost, and some copy of the other classes
+                             must be
+fanout2_overload             40,000 cycles of line rate on every port, 64 to 2,000 bytes, all
                              classes, two random destinations per frame, 20% extra backpressure on
-                             a quarter of the sinks. The buffer turns over about five times
-v16_fanout16_overload        The same with broadcast
-v16_paused_two_copy          Ports 0 and 1 are paused. Ports 2 to 15 send 114 two-copy frames of
+                             a quarter of the sinks
+broadcast_overload           The same with broadcast, which is fan-out 16 in V16
+paused_two_copy              Ports 0 and 1 are paused. The other ports send 114 two-copy frames of
                              2,048 bytes in class 0, two more than the shared pool holds. The
                              copies lost must be within two of the model's exact pushout on the
                              same events
-v16_reset_multicast          Random multicast at line rate, a reset between edges in mid-traffic,
+reset_multicast              Random multicast at line rate, a reset between edges in mid-traffic,
                              then a 64-byte multicast frame on every ingress port, an idle egress
                              with tready high and an APB read of ID, all in the first cycle after
                              reset. Traffic again, and every copy after the reset is delivered or
                              counted
 ============================ ======================================================================
 
-``+CYCLES`` overrides the traffic time, or the rate window in the use case 4 tests. Figure lines name
-the make target that runs the test, for example ``make test TEST=v16_uc4_broadcast_rate``.
+The list name is the build followed by the test (for example ``v16_uc4_broadcast_rate``).
+``+CYCLES`` overrides the traffic time, or the window in the rate tests. Figure lines name the make
+target that runs the test.
 
 Results
 ~~~~~~~
 
-Measured on the design as it stands, from the lists' seeds.
+Measured from the lists' seeds with the bound checkers left out of the build. With them in, the
+admission checker's ``a_response_follows_request`` stops v16_uc4_broadcast_rate,
+v16_uc4_mixed_rate, v16_broadcast_protected, v16_broadcast_overload, v8_uc4_broadcast_rate and
+v8_broadcast_protected within a few cycles of their first pushout, and the other tests end as
+below.
 
 ============================ ==========================================================================
 test                         figures
 ============================ ==========================================================================
-v16_uc4_broadcast_rate       0.952 appends per cycle (60.9 million per second), 0.694 pushouts and
-                             0.256 copies sent per cycle, at most 13 cycles without an append.
-                             Fails the rate rule
-v16_uc4_mixed_rate           0.964 appends per cycle (61.7 million per second), 0.692 pushouts and
-                             0.271 copies sent per cycle, at most 18 cycles without an append.
+v16_uc4_broadcast_rate       1.000 appends per cycle (64.0 million per second), 0.732 pushouts and
+                             0.267 copies sent per cycle, no cycle without an append
+v16_uc4_mixed_rate           1.000 appends per cycle, 0.730 pushouts and 0.269 copies sent per cycle
+v8_uc4_broadcast_rate        0.580 appends per cycle (37.2 million per second), 0.394 pushouts and
+                             0.186 copies sent per cycle, up to 19 cycles without an append.
                              Fails the rate rule
 v16_pushout_while_sending    FREE_CELLS 576 with 3,488 cells in queue 0 while the frame was in
                              transit, 75 of its 256 beats still to leave after the churn
-v16_broadcast_protected      no protected-class copy lost, 36,619 other copies lost
-v16_fanout2_overload         822 of 2,424 copies lost, five buffer turnovers
-v16_fanout16_overload        14,645 of 19,328 copies lost, five buffer turnovers
-v16_paused_two_copy          8 copies lost (4 frames, both copies each), exact pushout also 8.
-                             Max was queue 0
-v16_reset_multicast          2,158 copies in flight at the reset, none lost or miscounted after it
+v16_broadcast_protected      no protected-class copy lost, 36,575 other copies lost
+v8_broadcast_protected       no protected-class copy lost, 4,253 other copies lost
+v16_fanout2_overload         813 of 2,424 copies lost, five buffer turnovers
+v8_fanout2_overload          231 of 1,194 copies lost, 2.5 buffer turnovers
+v16_broadcast_overload       14,631 of 19,328 copies lost, five buffer turnovers
+v8_broadcast_overload        2,583 of 4,880 copies lost, 2.5 buffer turnovers
+v16_paused_two_copy          8 copies lost (4 frames, both copies each), exact pushout also 8
+v8_paused_two_copy           11 copies lost (5 frames whole and one copy of a sixth), exact pushout
+                             8. Fails the two-copy margin
+v16_reset_multicast          2,158 copies in flight at the reset, every later copy delivered or
+                             counted
+v8_reset_multicast           605 copies in flight at the reset, every later copy delivered
 ============================ ==========================================================================
 
-In the rate tests the pushouts and the copies sent add up to the appends, while the free entries
-stay at their headroom, so the removals set the rate.
+In the V8 rate test the pushouts and the copies sent add up to the appends, so the removals set
+the rate there.

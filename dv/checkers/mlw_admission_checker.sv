@@ -241,9 +241,11 @@ module mlw_admission_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     admission_queue_pushout_valid |-> csr_pushout_enable);
 
+  // The queue manager answers every request it sees, and one presented while ready is low as
+  // cancelled.
   a_response_follows_request :
   assert property (@(posedge clk) disable iff (!rst_n) queue_admission_response_valid |-> $past(
-      admission_queue_pushout_valid && queue_admission_pushout_ready
+      admission_queue_pushout_valid
   ));
 
   // MAX

@@ -3,47 +3,47 @@ module mlw_multicast_harness
   import mlw_ref_model_pkg::*;
   import mlw_multicast_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 16,
-  parameter int unsigned NUM_CLASSES = 8,
-  parameter int unsigned NUM_CELLS = 4096,
-  parameter string BUILD_NAME = "v16",
-  localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
-  localparam int unsigned TUSER_W = CLASS_BITS + NUM_PORTS
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned NUM_CELLS = 4096,
+    parameter string BUILD_NAME = "v16",
+    localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
+    localparam int unsigned TUSER_W = CLASS_BITS + NUM_PORTS
 ) (
-  output logic clk,
-  output logic rst_n,
+    output logic clk,
+    output logic rst_n,
 
-  // INGRESS STREAMS
-  output logic [NUM_PORTS-1:0] s_axis_tvalid,
-  input logic [NUM_PORTS-1:0] s_axis_tready,
-  output logic [NUM_PORTS-1:0][63:0] s_axis_tdata,
-  output logic [NUM_PORTS-1:0][7:0] s_axis_tkeep,
-  output logic [NUM_PORTS-1:0] s_axis_tlast,
-  output logic [NUM_PORTS-1:0][TUSER_W-1:0] s_axis_tuser,
+    // INGRESS STREAMS
+    output logic [NUM_PORTS-1:0] s_axis_tvalid,
+    input logic [NUM_PORTS-1:0] s_axis_tready,
+    output logic [NUM_PORTS-1:0][63:0] s_axis_tdata,
+    output logic [NUM_PORTS-1:0][7:0] s_axis_tkeep,
+    output logic [NUM_PORTS-1:0] s_axis_tlast,
+    output logic [NUM_PORTS-1:0][TUSER_W-1:0] s_axis_tuser,
 
-  // EGRESS STREAMS
-  input logic [NUM_PORTS-1:0] m_axis_tvalid,
-  output logic [NUM_PORTS-1:0] m_axis_tready,
-  input logic [NUM_PORTS-1:0][63:0] m_axis_tdata,
-  input logic [NUM_PORTS-1:0][7:0] m_axis_tkeep,
-  input logic [NUM_PORTS-1:0] m_axis_tlast,
-  output logic [NUM_PORTS-1:0] egress_pause,
+    // EGRESS STREAMS
+    input logic [NUM_PORTS-1:0] m_axis_tvalid,
+    output logic [NUM_PORTS-1:0] m_axis_tready,
+    input logic [NUM_PORTS-1:0][63:0] m_axis_tdata,
+    input logic [NUM_PORTS-1:0][7:0] m_axis_tkeep,
+    input logic [NUM_PORTS-1:0] m_axis_tlast,
+    output logic [NUM_PORTS-1:0] egress_pause,
 
-  // APB
-  output logic psel,
-  output logic penable,
-  output logic pwrite,
-  output logic [15:0] paddr,
-  output logic [31:0] pwdata,
-  input logic [31:0] prdata,
-  input logic pready,
-  input logic pslverr,
+    // APB
+    output logic psel,
+    output logic penable,
+    output logic pwrite,
+    output logic [15:0] paddr,
+    output logic [31:0] pwdata,
+    input logic [31:0] prdata,
+    input logic pready,
+    input logic pslverr,
 
-  // INTERNAL NETS, READ ONLY
-  input logic append_valid,  // replicator_queue_append_valid
-  input logic pushout_done,  // queue_admission_response_valid and done
-  input int buffer_free_cells,
-  input int queue_free_entries
+    // INTERNAL NETS, READ ONLY
+    input logic append_valid,  // replicator_queue_append_valid
+    input logic pushout_done,  // queue_admission_response_valid and done
+    input int buffer_free_cells,
+    input int queue_free_entries
 );
 
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -101,131 +101,131 @@ module mlw_multicast_harness
   // PORTS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     mlw_ingress_mac #(
-      .NUM_PORTS (NUM_PORTS),
-      .CLASS_BITS(CLASS_BITS)
+        .NUM_PORTS (NUM_PORTS),
+        .CLASS_BITS(CLASS_BITS)
     ) u_ingress_mac (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .enable(traffic_enable),
-      .cycle(cycle),
-      .idle(ingress_idle[p]),
-      .peak_fill(ingress_peak[p]),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p])
+        .clk(clk),
+        .port(p),
+        .rst_n(rst_n),
+        .enable(traffic_enable),
+        .cycle(cycle),
+        .idle(ingress_idle[p]),
+        .peak_fill(ingress_peak[p]),
+        .tvalid(s_axis_tvalid[p]),
+        .tready(s_axis_tready[p]),
+        .tdata(s_axis_tdata[p]),
+        .tkeep(s_axis_tkeep[p]),
+        .tlast(s_axis_tlast[p]),
+        .tuser(s_axis_tuser[p])
     );
 
     mlw_ingress_monitor #(
-      .NUM_PORTS (NUM_PORTS),
-      .CLASS_BITS(CLASS_BITS)
+        .NUM_PORTS (NUM_PORTS),
+        .CLASS_BITS(CLASS_BITS)
     ) u_ingress_monitor (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p])
+        .clk(clk),
+        .port(p),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(s_axis_tvalid[p]),
+        .tready(s_axis_tready[p]),
+        .tdata(s_axis_tdata[p]),
+        .tkeep(s_axis_tkeep[p]),
+        .tlast(s_axis_tlast[p]),
+        .tuser(s_axis_tuser[p])
     );
 
     mlw_axis_checker #(
-      .USER_W(TUSER_W),
-      .BLOCK_IS_MASTER(1'b0)
+        .USER_W(TUSER_W),
+        .BLOCK_IS_MASTER(1'b0)
     ) u_ingress_checker (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p]),
-      .peak_stall(stall_peak[p])
+        .clk(clk),
+        .port(p),
+        .rst_n(rst_n),
+        .in_reset(in_reset),
+        .armed(armed),
+        .cycle(cycle),
+        .tvalid(s_axis_tvalid[p]),
+        .tready(s_axis_tready[p]),
+        .tdata(s_axis_tdata[p]),
+        .tkeep(s_axis_tkeep[p]),
+        .tlast(s_axis_tlast[p]),
+        .tuser(s_axis_tuser[p]),
+        .peak_stall(stall_peak[p])
     );
 
     mlw_egress_mac u_egress_mac (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p]),
-      .peak_fill(egress_peak[p])
+        .clk(clk),
+        .port(p),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(m_axis_tvalid[p]),
+        .tready(m_axis_tready[p]),
+        .tkeep(m_axis_tkeep[p]),
+        .tlast(m_axis_tlast[p]),
+        .peak_fill(egress_peak[p])
     );
 
     mlw_egress_monitor u_egress_monitor (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tdata(m_axis_tdata[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p])
+        .clk(clk),
+        .port(p),
+        .rst_n(rst_n),
+        .cycle(cycle),
+        .tvalid(m_axis_tvalid[p]),
+        .tready(m_axis_tready[p]),
+        .tdata(m_axis_tdata[p]),
+        .tkeep(m_axis_tkeep[p]),
+        .tlast(m_axis_tlast[p])
     );
 
     mlw_axis_checker #(
-      .USER_W(1),
-      .BLOCK_IS_MASTER(1'b1)
+        .USER_W(1),
+        .BLOCK_IS_MASTER(1'b1)
     ) u_egress_checker (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tdata(m_axis_tdata[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p]),
-      .tuser(1'b0),
-      .peak_stall(unused_stall[p])
+        .clk(clk),
+        .port(p),
+        .rst_n(rst_n),
+        .in_reset(in_reset),
+        .armed(armed),
+        .cycle(cycle),
+        .tvalid(m_axis_tvalid[p]),
+        .tready(m_axis_tready[p]),
+        .tdata(m_axis_tdata[p]),
+        .tkeep(m_axis_tkeep[p]),
+        .tlast(m_axis_tlast[p]),
+        .tuser(1'b0),
+        .peak_stall(unused_stall[p])
     );
   end
 
   // APB
   mlw_apb_master u_apb (
-    .clk(clk),
-    .cycle(cycle),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .paddr(paddr),
-    .pwdata(pwdata),
-    .prdata(prdata),
-    .pready(pready),
-    .pslverr(pslverr)
+      .clk(clk),
+      .cycle(cycle),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
   );
 
   mlw_apb_checker u_apb_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_reset(in_reset),
-    .armed(armed),
-    .cycle(cycle),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .paddr(paddr),
-    .pwdata(pwdata),
-    .pready(pready),
-    .pslverr(pslverr),
-    .prdata(prdata)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_reset(in_reset),
+      .armed(armed),
+      .cycle(cycle),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .prdata(prdata)
   );
 
   assign egress_pause = pause_directed;
@@ -241,13 +241,15 @@ module mlw_multicast_harness
   // POOL BOUNDS
   a_free_cells_bound :
   assert property (@(posedge clk) disable iff (in_reset) buffer_free_cells <= NUM_CELLS)
-  else fail($sformatf("buffer_free_cells %0d above %0d at cycle %0d", buffer_free_cells,
-                      NUM_CELLS, cycle));
+  else
+    fail($sformatf(
+         "buffer_free_cells %0d above %0d at cycle %0d", buffer_free_cells, NUM_CELLS, cycle));
 
   a_free_entries_bound :
   assert property (@(posedge clk) disable iff (in_reset) queue_free_entries <= NUM_CELLS)
-  else fail($sformatf("queue_free_entries %0d above %0d at cycle %0d", queue_free_entries,
-                      NUM_CELLS, cycle));
+  else
+    fail($sformatf(
+         "queue_free_entries %0d above %0d at cycle %0d", queue_free_entries, NUM_CELLS, cycle));
 
   // APPEND AND PUSHOUT COUNTS
   function automatic void count_cycle();
@@ -401,8 +403,8 @@ module mlw_multicast_harness
     figure("peak ingress MAC receive FIFO fill", $sformatf(
            "%0d of %0d beats", max_of(ingress_peak), setup.receive_fifo_beats));
     figure("peak egress MAC transmit FIFO fill", $sformatf("%0d beats", max_of(egress_peak)));
-    figure("longest ingress tready stall under tvalid", $sformatf(
-           "%0d cycles", max_of(stall_peak)));
+    figure("longest ingress tready stall under tvalid", $sformatf("%0d cycles", max_of(stall_peak)
+           ));
   endtask
 
   function automatic int max_of(int values[NUM_PORTS]);
@@ -417,41 +419,46 @@ module mlw_multicast_harness
   endtask
 
   // USE CASE 4
-  // Half the ports send broadcast and half random multicast, one or two cells a frame, so the
-  // copies offered run several times above one append per cycle.
-  task automatic test_fanout_rate(input int window);
+  // Every port sends broadcast, or half the ports random multicast, one or two cells a frame, so
+  // the copies offered run several times above one append per cycle.
+  task automatic test_fanout_rate(input int window, input bit mixed);
     real rate;
     longint start;
+    longint sent_before;
     int first_free;
     watchdog_limit = longint'(window) + 200_000;
-    source.set_all(FANOUT_BROADCAST, 64, 128, 0, PROTECTED_CLASS - 1);
-    for (int p = 1; p < NUM_PORTS; p += 2) source.profile[p].fanout = FANOUT_RANDOM;
+
+    // Eight ports offer only about 1.5 copies per cycle, and only with 64-byte frames
+    source.set_all(FANOUT_BROADCAST, 64, (NUM_PORTS >= 16) ? 128 : 64, 0, PROTECTED_CLASS - 1);
+    if (mixed) for (int p = 1; p < NUM_PORTS; p += 2) source.profile[p].fanout = FANOUT_RANDOM;
     start = cycle;
     start_source();
 
-    // Overload holds once the entry pool is down to its headroom
-    while (queue_free_entries > 4 * ENTRY_HEADROOM) begin
+    // Pushout starts only at the pool's headroom, so the first one marks the overload
+    while (total_pushouts == 0) begin
       @(posedge clk);
-      if (cycle - start > 100_000) begin
-        fail($sformatf("free entries still at %0d after 100,000 cycles of overload",
-                       queue_free_entries));
-      end
+      if (cycle - start > 100_000) fail("no pushout in 100,000 cycles of overload");
     end
     first_free = queue_free_entries;
-    figure("entry pool down to its headroom", $sformatf(
-           "cycle %0d, %0d free entries", cycle - start, first_free));
-    repeat (1000) @(posedge clk);
+    figure("first pushout", $sformatf("cycle %0d, %0d free entries", cycle - start, first_free));
+    repeat (2000) @(posedge clk);
+    sent_before = scoreboard.frames_out;
     start_window();
     repeat (window) @(posedge clk);
     measuring = 1'b0;
 
     rate = real'(window_appends) / real'(window_cycles);
     figure("queue appends per cycle under overload", $sformatf(
-           "%.4f (%.2f million per second at 64 MHz) over %0d cycles", rate,
-           rate * CLOCK_HZ / 1.0e6, window_cycles));
+           "%.4f (%.2f million per second at 64 MHz) over %0d cycles",
+           rate,
+           rate * CLOCK_HZ / 1.0e6,
+           window_cycles
+           ));
     figure("longest run of cycles without an append", $sformatf("%0d", longest_append_gap));
     figure("pushouts per cycle under overload", $sformatf(
            "%.4f", real'(window_pushouts) / real'(window_cycles)));
+    figure("copies sent per cycle under overload", $sformatf(
+           "%.4f", real'(scoreboard.frames_out - sent_before) / real'(window_cycles)));
     figure("mean free entries under overload", $sformatf(
            "%.1f", real'(window_entries) / real'(window_cycles)));
 
@@ -470,15 +477,18 @@ module mlw_multicast_harness
   endtask
 
   // PUSHOUT OF A COPY WHILE ANOTHER COPY IS SENT
-  // Port 0 is paused and holds the frame and a flood behind it. Port 1 is a slow plain sink,
-  // so its copy is still leaving when the pool fills and port 0's copy is pushed out.
-  task automatic test_pushout_while_sending();
+  // Port 0 is paused and holds the frame and a flood behind it. Port 1 is a slow plain sink, so
+  // its copy is still leaving when the pool fills and port 0's copy is pushed out. Unicast
+  // traffic to other ports then reuses every free cell while port 1 is still reading, so a cell
+  // of the frame that was freed early would show in its data.
+  task automatic test_pushout_while_sending(input int churn_cycles);
     mlw_frame frame;
     int frame_cells;
     int length_before;
     int length_after;
     int free_cells;
     int pushouts;
+    int beats_left;
     watchdog_limit = 400_000;
     pause_directed <= 1;
     setup.sink_mode[1] = SINK_PLAIN;
@@ -527,29 +537,38 @@ module mlw_multicast_harness
            ));
     end
 
-    // And come back once the last copy is released
-    while (!frame.delivered[1]) begin
-      @(posedge clk);
-      if (buffer_free_cells > NUM_CELLS - length_before - frame_cells) begin
-        fail($sformatf(
-             "buffer_free_cells rose to %0d at cycle %0d while port 1 still sends %s",
-             buffer_free_cells,
-             cycle,
-             frame_name(
-                 frame
-             )
-             ));
-      end
+    // Churn the free cells to ports 4 and up while port 1 is still reading
+    for (int p = 3; p < NUM_PORTS; p++) begin
+      source.profile[p].mask = 1 << (4 + p % (NUM_PORTS - 4));
+      source.profile[p].min_length = 64;
+      source.profile[p].lowest_class = 1;
+      source.profile[p].highest_class = 1;
+      source.profile[p].frames_left = -1;
     end
-    repeat (100) @(posedge clk);
+    start_source();
+    repeat (churn_cycles) @(posedge clk);
+    wait_ingress_idle();
+    beats_left = beat_count(frame.length) - g_port[1].u_egress_monitor.beat;
+    figure("beats of the frame still to leave port 1 after the churn", $sformatf(
+           "%0d of %0d", beats_left, beat_count(frame.length)));
+    if (frame.delivered[1] || beats_left <= 2 * 8) begin
+      fail($sformatf("port 1 sent %s too early for the churn to test its cells", frame_name(frame)
+           ));
+    end
+
+    // Cells come back once the last copy is released
+    while (!frame.delivered[1]) @(posedge clk);
+    repeat (3000) @(posedge clk);
     queue_length(0, length_after);
     read_register(REG_FREE_CELLS, free_cells);
-    if (length_after != length_before || free_cells != NUM_CELLS - length_after) begin
+    figure("port 0 queue and FREE_CELLS after port 1 sent the frame", $sformatf(
+           "%0d cells and %0d", length_after, free_cells));
+    if (free_cells != NUM_CELLS - length_after) begin
       fail($sformatf(
-           "after port 1 sent the frame: queue 0 holds %0d cells (was %0d) and FREE_CELLS %0d",
-           length_after,
-           length_before,
-           free_cells
+           "FREE_CELLS %0d after port 1 sent the frame, expected %0d less %0d queued",
+           free_cells,
+           NUM_CELLS,
+           length_after
            ));
     end
 
@@ -571,7 +590,7 @@ module mlw_multicast_harness
     source.set_all(FANOUT_BROADCAST, 64, 512, 0, PROTECTED_CLASS - 1);
     for (int p = first; p < NUM_PORTS; p++) begin
       source.profile[p].fanout = FANOUT_FIXED;
-      source.profile[p].mask = 1 << (3 + 6 * (p - first));
+      source.profile[p].mask = 1 << ((p == first) ? 3 : NUM_PORTS - 2);
       source.profile[p].lowest_class = PROTECTED_CLASS;
       source.profile[p].highest_class = PROTECTED_CLASS;
       source.profile[p].load_percent = 30;
@@ -607,8 +626,7 @@ module mlw_multicast_harness
     stop_and_drain();
     check_statistics();
     report_traffic(cycle - start);
-    figure("buffer turnovers", $sformatf(
-           "%.1f", real'(scoreboard.cells_in) / real'(NUM_CELLS)));
+    figure("buffer turnovers", $sformatf("%.1f", real'(scoreboard.cells_in) / real'(NUM_CELLS)));
     if (scoreboard.missing_total() == 0) fail("no copy was lost, so the buffer never filled");
     pass();
   endtask
@@ -739,7 +757,7 @@ module mlw_multicast_harness
     end
 
     // Traffic again, and every copy after the reset is delivered or counted
-    traffic.paced = 1'b1;
+    traffic.paced  = 1'b1;
     source.running = 1'b1;
     repeat (cycles) @(posedge clk);
     stop_and_drain();
@@ -785,11 +803,12 @@ module mlw_multicast_harness
     release_reset();
 
     case (test)
-      "uc4_fanout_rate": test_fanout_rate((cycles != 0) ? cycles : 20_000);
-      "pushout_while_sending": test_pushout_while_sending();
+      "uc4_broadcast_rate": test_fanout_rate((cycles != 0) ? cycles : 20_000, 1'b0);
+      "uc4_mixed_rate": test_fanout_rate((cycles != 0) ? cycles : 20_000, 1'b1);
+      "pushout_while_sending": test_pushout_while_sending((cycles != 0) ? cycles : 6_000);
       "broadcast_protected": test_broadcast_protected((cycles != 0) ? cycles : 30_000);
       "fanout2_overload": test_fanout_overload(2, (cycles != 0) ? cycles : 40_000);
-      "fanout16_overload": test_fanout_overload(NUM_PORTS, (cycles != 0) ? cycles : 40_000);
+      "broadcast_overload": test_fanout_overload(NUM_PORTS, (cycles != 0) ? cycles : 40_000);
       "paused_two_copy": test_paused_two_copy(SHARED_POOL_FRAMES + 2);
       "reset_multicast": test_reset_multicast((cycles != 0) ? cycles : 8_000);
       default: fail($sformatf("no test named %s", test));

@@ -74,8 +74,17 @@ package mlw_multicast_pkg;
     function mlw_frame next(int port);
       mlw_port_profile s = profile[port];
       mlw_frame f;
-      f = traffic.make_frame(port, rng[port].range(s.min_length, s.max_length),
-                             rng[port].range(s.lowest_class, s.highest_class), pick_dest(port));
+      f = traffic.make_frame(
+          port,
+          rng[port].range(
+              s.min_length, s.max_length
+          ),
+          rng[port].range(
+              s.lowest_class, s.highest_class
+          ),
+          pick_dest(
+              port)
+      );
       if (s.load_percent < 100) begin
         f.gap_bytes = (f.length + WIRE_OVERHEAD_BYTES) * (100 - s.load_percent) / s.load_percent;
       end
@@ -95,7 +104,8 @@ package mlw_multicast_pkg;
     endfunction
 
     function bit exhausted();
-      foreach (profile[p]) if (profile[p].fanout != FANOUT_OFF && profile[p].frames_left != 0) return 0;
+      foreach (profile[p])
+      if (profile[p].fanout != FANOUT_OFF && profile[p].frames_left != 0) return 0;
       return 1;
     endfunction
 
