@@ -90,7 +90,7 @@ Every figure was measured by the make target named beside it, on the RTL of this
 | Use case 4, V16: queue appends under broadcast overload | 1.000 per cycle (64.0 M/s) | 64 M/s | `make test TEST=v16_uc4_broadcast_rate` |
 | Use case 4, V8 | 0.580 per cycle (37.2 M/s) | 64 M/s | `make test TEST=v8_uc4_broadcast_rate` |
 | Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 10 of 10 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries) | pass | `make formal` |
-| Planted RTL faults | MUTANT_FIGURE | all killed, at most two waived | `make mutants` |
+| Planted RTL faults (deliberate test bugs) | 28 of 30 killed, 2 waived with reasons | all killed, at most two waived | `make mutants` |
 | Synthesis and timing at full size | not finished, see the known issues | 64 MHz at the slow corner | `make synth` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
