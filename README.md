@@ -104,13 +104,20 @@ and report on every `make test` without failing it.
 
 - `v16_small_victims` fails: with one queue of 1,600 one-cell frames and another of 2,000-byte
   frames, V16 drops maximum frames at later cells while the long queue could still be pushed out.
-  V8 passes the same case.
+  The cause is known. A pushout issued while the victim's head is still being read promises a
+  maximum frame, which holds the trigger off for two cycles, so back-to-back pushouts of one-cell
+  frames run at half rate. V8 passes only because its test offers half the load. The fix is to
+  hand the refreshed head from the queue manager to the engine in that cycle.
 - `v16_pushout_toggle` and `v16_reserve_rewrite` fail on the reference model's check of the drops.
   Following the ports, the model cannot place three (and twelve) drops that the block made, and we
   have not yet decided whether the model or the design is wrong. Their own checks (no pushout while
   disabled, no queue below its reserve) pass.
 - Use case 4 is missed on V8: 0.58 queue appends per cycle (37.2 M/s) under broadcast overload
-  against 64 M/s (`v8_uc4_broadcast_rate`). V16 reaches one per cycle.
+  against 64 M/s (`v8_uc4_broadcast_rate`). V16 reaches one per cycle. The cause is known. The
+  broadcasts of eight ports arrive in bursts of up to 64 copies, and an entry headroom H_e of
+  2 x NUM_PORTS stops the pushouts before a burst has room. With H_e raised to NUM_PORTS x NUM_PORTS
+  the test reached one append per cycle in a trial, but the change is not yet made or tested on
+  V16.
 - `v8_paused_two_copy` fails: 11 copies lost where exact pushout loses 8.
 - Synthesis and timing at full size have no figure yet. The first `make synth` of V16 and V8 was
   still in technology mapping after more than an hour, so no cell count, area or slack exists, and
