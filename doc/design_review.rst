@@ -30,7 +30,7 @@ Plan review
        state. A dequeue carries the head entry it expects. A pushout names only the queue and
        removes the current head if it is still eligible. A failing request is cancelled back to its
        source, and a dequeue wins over a pushout of the same queue in the same cycle.
-     - Unit tests qm_small_directed and qm_full_directed, the queue manager's checker, proof mlw_queue_manager_local. No top-level directed test yet.
+     - v16_same_cycle_removal, v8_same_cycle_removal, unit tests qm_small_directed and qm_full_directed, the queue manager's checker, proof mlw_queue_manager_local
    * - 2
      - Broadcast 64-byte frames at line rate use up all entries while only about 300 cells are in
        use. No admission check fires and the replicator drops a protected-class copy that is within
@@ -73,7 +73,7 @@ Plan review
      - Max is tracked on key, the excess a pushout can really remove. Acceptance on the strength of
        pushout needs key[Max] above zero, and a cell outside reserve is written only while shared
        free is above zero, so held cells serve only frames within reserve.
-     - Unit tests write_rule and pushout on three builds. The top-level case with Max paused is not built yet.
+     - v16_max_paused_reserves and v8_max_paused_reserves (their own checks pass, the model's drop check fails, see the known issues), unit tests write_rule and pushout on three builds
    * - 7
      - Admission looked at len only at the first cell. With pushout off, fifteen ports start
        maximum frames just above the headroom, use up the held protected-class cells and are then

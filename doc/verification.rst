@@ -244,9 +244,10 @@ monitors, checkers, APB master, scoreboard and reference model of the main testb
 shapes its own stream by handing frames to the ingress MACs as directed frames, a few ahead. The
 bound checkers of ``dv/checkers`` are built in.
 
-Besides the ports, the harness watches four nets of the unit contract inside ``mlw_tm``: the pushout
-response (``queue_admission_response_valid``, ``_done`` and ``_queue``) and ``queue_length``. At
-every pushout that is done it checks that:
+Besides the ports, the harness watches nets of the unit contract inside ``mlw_tm``: the dequeue and
+pushout requests (``egress_queue_dequeue_valid`` and ``_queue``, ``admission_queue_pushout_valid``
+and ``_queue``), their responses (``queue_egress_response_*`` and ``queue_admission_response_*``),
+``queue_length`` and ``queue_frames``. At every pushout that is done it checks that:
 
 * the victim is not a protected-class queue;
 * the victim's ``queue_length`` after the removal is at least its RESERVE. For six cycles after a
@@ -257,6 +258,13 @@ every pushout that is done it checks that:
 
 It also records the ratio of the victim's length in the cycle of the request to the longest
 non-protected queue in that cycle.
+
+On every cycle no ``queue_length`` or ``queue_frames`` may exceed NUM_CELLS, and a queue never
+holds more frames than cells, so a removal from an empty queue shows as soon as a count wraps. When
+a dequeue request and a pushout request name the same queue in one cycle, the responses of the next
+cycle must show the dequeue done and the pushout cancelled. The one exception is a queue that lost
+a copy to a pushout in the five cycles before. The port may then carry a stale head, so its dequeue
+may be cancelled and the pushout done, but never both done.
 
 Every test ends like the main tests. After the drain, DROP_COUNT plus PUSHOUT_COUNT of each queue
 must equal the copies that never left, PUSHOUT_COUNT must equal the pushouts seen on the response,
@@ -301,6 +309,25 @@ head_in_transmission (V16)       One source queues 110 frames of 1,024 bytes beh
                                  output resumes into a sink ready 2% of cycles, and other sources force
                                  pushouts while the head is sent. The head arrives whole and the frame behind
                                  it is pushed out
+same_cycle_removal (V16, V8)     A RESERVE on an idle queue sets shared free to H + 1 with one 8-cell frame
+                                 in a paused queue that is Max. A one-cell protected frame (RESERVE 0) then
+                                 starts a pushout, and the port is released 0 to 47 cycles after it, swept over
+                                 144 trials. At least one dequeue must meet a pushout of the one-frame queue,
+                                 and the frame is then sent and not counted as pushed out. Then 25 frames of
+                                 two cells sit in a paused queue with a RESERVE of 41 and the idle reserve is
+                                 raised 24 cells past H. Exactly four pushouts leave 42 cells, and the length
+                                 is never below 41 in any cycle
+max_paused_reserves (V16, V8)    Every port paused. Every class 0 to 6 queue gets a RESERVE (28 in V16, 59 in
+                                 V8) and is filled to it behind an 8-cell head, plus one 2-cell frame, so
+                                 key[Max] reads 0. Every source then sends 24 frames of classes 0 to 6 to random
+                                 outputs at line rate, with protected frames of 512 bytes that fill each
+                                 protected queue exactly to its reserve. No protected-class loss, and some
+                                 copies dropped
+hot_spot_multicast (V16, V8)     hot_spot with a quarter of the hot frames sent to 2 to 4 hot outputs, and the
+                                 source load cut so each hot output still gets 1.5 times line rate. Copy loss
+                                 within 10% (relative) of the model's exact pushout. The model appends all
+                                 copies of a frame at once and keeps no replicator FIFO, and the test prints
+                                 a note when it had to replace more than a tenth of the departures
 ================================ ===========================================================================
 
 ``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
@@ -320,6 +347,13 @@ hot_spot loss relative to exact pushout        +0.4%              +0.6%
 mean victim length over longest queue length   0.992 (target 0.9) 0.999
 isolation protected-class loss                 0 of 87
 isolation pushouts checked against reserves    930, none below
+same_cycle_removal one-frame meetings          3 in 144 trials    3 in 144 trials
+same_cycle_removal pushouts above a reserve     4, 2 back to back  4, 2 back to back
+max_paused_reserves protected-class loss        0 of 64            0 of 64
+hot_spot_multicast copy loss, block             0.0914             0.1250
+hot_spot_multicast copy loss, exact pushout     0.0893             0.1236
+hot_spot_multicast loss relative to exact       +2.3%              +1.1%
+hot_spot_multicast mean victim over longest     0.994              0.994
 ============================================== ================== ==================
 
 Open findings:
@@ -333,6 +367,11 @@ Open findings:
   queue at most 352, every third pushout goes to the 2,000-byte queue instead (on V16 the first in
   cycle 1,982, after two back-to-back removals from the one-cell queue).
 * isolation fails the same way on V8 (two frames, the first for port 6 with tlast in cycle 4,305).
+* max_paused_reserves passes its own checks and then fails the model check on V16 (eight copies)
+  and V8 (three copies), which looks like the finding below. In the first V16 case the first
+  overload frame of source 4 (class 0, for port 3) starts at cycle 3,890 with shared free 220 and
+  key[Max] 0, and the block never sends it. On V8 the first case is at cycle 6,404 with shared
+  free 25.
 * The port-following model finds copies lost that it admits for certain in hot_spot, reserve_rewrite,
   pushout_toggle and head_in_transmission (one to six copies per test). The block counts them in
   DROP_COUNT, while the model with exact pushout drops none. The model removes every copy that never

@@ -44,13 +44,22 @@ module mlw_pushout_harness
   input logic pushout_valid,
   input logic pushout_done,
   input int pushout_queue,
-  input int queue_length[NUM_PORTS*NUM_CLASSES]
+  input int queue_length[NUM_PORTS*NUM_CLASSES],
+  input int queue_frames[NUM_PORTS*NUM_CLASSES],
+  input logic dequeue_request_valid,
+  input int dequeue_request_queue,
+  input logic pushout_request_valid,
+  input int pushout_request_queue,
+  input logic dequeue_valid,
+  input logic dequeue_done,
+  input int dequeue_queue
 );
 
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
   localparam int PROTECTED_RESERVE = NUM_CELLS / (8 * NUM_PORTS);
   localparam int ENQUEUE_WINDOW = 32;  // interface specification, "Scheduling"
+  localparam int HEADROOM = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
 
   longint cycle;
   int reset_edges;
@@ -239,6 +248,9 @@ module mlw_pushout_harness
   // PUSHOUT MONITOR
   int previous_length[NUM_QUEUES];
   int pushout_seen[NUM_QUEUES];
+  longint pushout_last[NUM_QUEUES];
+  int pushout_run[NUM_QUEUES];
+  int pushout_longest_run[NUM_QUEUES];
   longint pushout_total;
   longint pushout_forbidden_from;
   longint pushout_forbidden_until;
@@ -255,7 +267,12 @@ module mlw_pushout_harness
     ratio_count = 0;
     reserve_slack_min = NUM_CELLS;
     pushout_trace = $test$plusargs("PUSHOUT_TRACE");
-    foreach (pushout_seen[q]) pushout_seen[q] = 0;
+    foreach (pushout_seen[q]) begin
+      pushout_seen[q] = 0;
+      pushout_last[q] = -10;
+      pushout_run[q] = 0;
+      pushout_longest_run[q] = 0;
+    end
   end
 
   always @(posedge clk) begin
@@ -302,13 +319,106 @@ module mlw_pushout_harness
       ratio_count++;
       pushout_seen[q]++;
       pushout_total++;
+      pushout_run[q] = (pushout_last[q] == cycle - 1) ? pushout_run[q] + 1 : 1;
+      if (pushout_run[q] > pushout_longest_run[q]) pushout_longest_run[q] = pushout_run[q];
+      pushout_last[q] = cycle;
     end
     foreach (previous_length[q]) previous_length[q] = queue_length[q];
   end
 
+  // QUEUE STATE BOUNDS
+  // A removal from an empty queue shows as a length or frame count that wraps past NUM_CELLS.
+  always @(posedge clk) begin
+    if (!in_reset) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_length[q] < 0 || queue_length[q] > NUM_CELLS || queue_frames[q] < 0 ||
+            queue_frames[q] > NUM_CELLS || queue_frames[q] > queue_length[q]) begin
+          fail($sformatf(
+               "queue %0d holds %0d cells in %0d frames at cycle %0d",
+               q,
+               queue_length[q],
+               queue_frames[q],
+               cycle
+               ));
+        end
+      end
+    end
+  end
+
+  // DEQUEUE AND PUSHOUT OF ONE QUEUE
+  // Both requests are answered one cycle later. A dequeue whose queue lost its head to a pushout
+  // in the last few cycles carries a stale head and may be cancelled, so the pushout may then be
+  // done. Otherwise the dequeue must be done and the pushout cancelled.
+  longint meet_count;
+  longint meet_stale;
+  longint meet_one_frame;
+  longint meet_dequeue_done;
+  bit meet_pending;
+  bit meet_clean;
+  int meet_queue;
+  int meet_frames;
+  longint meet_first;
+
+  initial begin
+    meet_count = 0;
+    meet_stale = 0;
+    meet_one_frame = 0;
+    meet_dequeue_done = 0;
+    meet_pending = 1'b0;
+    meet_first = -1;
+  end
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      meet_pending = 1'b0;
+    end else begin
+      if (meet_pending) begin
+        bit removed;
+        bit sent;
+        removed = pushout_valid && pushout_done && pushout_queue == meet_queue;
+        sent = dequeue_valid && dequeue_done && dequeue_queue == meet_queue;
+        if (removed && (sent || meet_clean)) begin
+          fail($sformatf(
+               "queue %0d (%0d frames): pushout done in cycle %0d, when its port dequeued the same queue%s",
+               meet_queue,
+               meet_frames,
+               cycle - 1,
+               sent ? " and the dequeue was done too" : ""
+               ));
+        end
+        if (sent) meet_dequeue_done++;
+        else if (meet_clean) begin
+          fail($sformatf(
+               "queue %0d (%0d frames): dequeue met a pushout in cycle %0d and was not done",
+               meet_queue,
+               meet_frames,
+               cycle - 1
+               ));
+        end
+        meet_pending = 1'b0;
+      end
+      if (dequeue_request_valid && pushout_request_valid &&
+          dequeue_request_queue == pushout_request_queue) begin
+        meet_pending = 1'b1;
+        meet_queue = dequeue_request_queue;
+        meet_frames = queue_frames[meet_queue];
+        meet_clean = !(pushout_valid && pushout_done && pushout_queue == meet_queue) &&
+            pushout_last[meet_queue] < cycle - 5;
+        meet_count++;
+        if (!meet_clean) meet_stale++;
+        else if (meet_frames == 1) meet_one_frame++;
+        if (meet_first < 0) meet_first = cycle;
+        if (pushout_trace) begin
+          $display("meeting cycle %0d: queue %0d with %0d frames, %0d cells%s", cycle, meet_queue,
+                   meet_frames, queue_length[meet_queue], meet_clean ? "" : ", stale head");
+        end
+      end
+    end
+  end
+
   // PROTECTED-CLASS LATENCY
   // Counts cycles with pause low and tready high, which is where the bound applies.
-  localparam int HISTORY = 4096;
+  localparam int HISTORY = 32768;  // long enough for frames held behind a paused port
   localparam int LATENCY_BOUND = 64;
   localparam int INTERVALS = 16;
 
@@ -477,6 +587,9 @@ module mlw_pushout_harness
   real light_load;
   int burst_count;
   longint burst_cells;
+  int multicast_percent;
+  int multicast_frames;
+  longint multicast_copies;
 
   function automatic int off_bytes(mlw_random r, int wire_bytes, real load);
     real u = (real'(r.next32() % 1_000_000) + 0.5) / 1.0e6;
@@ -518,6 +631,14 @@ module mlw_pushout_harness
     cells = r.range(1, 16);
     if (cells > burst_left[port]) cells = burst_left[port];
     f = traffic.make_frame(port, bytes_for_cells(r, cells), burst_class[port], 1 << burst_dest[port]);
+
+    // Multicast copies go to other hot outputs only
+    if (multicast_percent > 0 && r.chance(multicast_percent)) begin
+      int fanout = r.range(2, 4);
+      while ($countones(f.dest) < fanout) f.dest |= 1 << hot_port[r.range(0, 3)];
+      multicast_frames++;
+      multicast_copies += fanout;
+    end
     burst_left[port] -= cells;
     burst_bytes[port] += f.length + WIRE_OVERHEAD_BYTES;
     f.gap_bytes = (burst_left[port] > 0) ? 0 : off_bytes(r, burst_bytes[port], hot_load);
@@ -1038,6 +1159,360 @@ module mlw_pushout_harness
     pass();
   endtask
 
+  // SHARED POOL
+  task automatic read_shared_free(output int value);
+    int free_cells;
+    int held_cells;
+    read_register(REG_FREE_CELLS, free_cells);
+    read_register(REG_HELD_CELLS, held_cells);
+    value = free_cells - held_cells;
+  endtask
+
+  // The reserve of an idle queue sets shared free to an exact value
+  task automatic set_shared_free(int idle_queue, int target);
+    int value;
+    read_shared_free(value);
+    config_write(REG_RESERVE + 4 * idle_queue, reserve_now[idle_queue] + value - target);
+    repeat (4) @(posedge clk);
+    read_shared_free(value);
+    if (value != target) begin
+      fail($sformatf("testbench: shared free reads %0d after setting it to %0d", value, target));
+    end
+  endtask
+
+  task automatic wait_queue_frames(int q, int wanted, int limit, string what);
+    int waited = 0;
+    while (queue_frames[q] != wanted) begin
+      @(posedge clk);
+      if (++waited > limit) fail($sformatf("testbench: %s not reached in %0d cycles", what, limit));
+    end
+  endtask
+
+  // DEQUEUE AND PUSHOUT MEET ON A ONE-FRAME QUEUE
+  localparam int MEET_TRIALS = 144;
+  localparam int MEET_WANTED = 8;
+  localparam int MEET_FRAME_CELLS = 8;
+
+  task automatic test_same_cycle_removal();
+    int port = 1;
+    int victim = queue_of(1, 0);
+    int trigger = queue_of(2, NUM_CLASSES - 1);
+    int floor_queue = queue_of(4, 0);
+    int idle = queue_of(NUM_PORTS - 1, 0);
+    int floor_reserve = 41;
+    int trials = 0;
+    int sent_after_meet = 0;
+    int pushed_in_trials = 0;
+    int value;
+    longint start_meets;
+    mlw_frame f;
+    watchdog_limit = 600_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= (NUM_PORTS'(1) << 1) | (NUM_PORTS'(1) << 4);
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    // The trigger queue is protected, so it is never Max, and without a reserve every cell it
+    // takes comes from the shared pool. Its port runs, so the trigger cell is freed again soon
+    // after the pushout it caused.
+    config_write(REG_RESERVE + 4 * trigger, 0);
+
+    // Each trial holds one frame in the victim with shared free at H + 1. One trigger cell starts
+    // the pushouts, and the port is released a swept number of cycles after the trigger.
+    while (trials < MEET_TRIALS && meet_one_frame < longint'(MEET_WANTED)) begin
+      int delay = trials % 48;
+      int pushed_before = pushout_seen[victim];
+      set_shared_free(idle, HEADROOM + 1 + MEET_FRAME_CELLS);
+      f = traffic.make_frame(0, 64 * MEET_FRAME_CELLS, 0, 1 << port);
+      traffic.add_directed(f);
+      wait_queue_frames(victim, 1, 2000, "the victim frame in its queue");
+      repeat (8) @(posedge clk);
+      start_meets = meet_one_frame;
+      fork
+        traffic.add_directed(traffic.make_frame(3, 64, NUM_CLASSES - 1, 1 << 2));
+        begin
+          repeat (delay) @(posedge clk);
+          pause_directed[port] <= 1'b0;
+        end
+      join
+      wait_queue_frames(victim, 0, 2000, "an empty victim queue");
+      repeat (4) @(posedge clk);
+      pause_directed[port] <= 1'b1;
+      while (f.delivered == 0 && pushout_seen[victim] == pushed_before) @(posedge clk);
+      while (scoreboard.sending[port] || m_axis_tvalid[port]) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (pushout_seen[victim] != pushed_before) pushed_in_trials++;
+      if (meet_one_frame != start_meets) begin
+        if (f.delivered == 0) fail($sformatf("%s met a pushout and was not sent", frame_name(f)));
+        if (pushout_seen[victim] != pushed_before) begin
+          fail($sformatf("%s met a dequeue and its queue still lost a copy", frame_name(f)));
+        end
+        sent_after_meet++;
+      end
+      trials++;
+    end
+    figure("dequeue and pushout requests on one queue in one cycle", $sformatf(
+           "%0d, %0d after a recent pushout, %0d on a one-frame queue, %0d dequeues done, first in cycle %0d",
+           meet_count,
+           meet_stale,
+           meet_one_frame,
+           meet_dequeue_done,
+           meet_first
+           ));
+    figure("trials", $sformatf(
+           "%0d, the victim frame pushed out in %0d, sent after a meeting in %0d",
+           trials,
+           pushed_in_trials,
+           sent_after_meet
+           ));
+    if (meet_one_frame == 0) fail($sformatf("no dequeue met a pushout in %0d trials", trials));
+
+    // BACK-TO-BACK PUSHOUTS JUST ABOVE A RESERVE
+    // 25 frames of two cells over a reserve of 41 leave room for exactly four removals.
+    config_write(REG_RESERVE + 4 * floor_queue, floor_reserve);
+    set_shared_free(idle, HEADROOM + 40);
+    fill(5, 25, 100, 0, 4);
+    wait_ingress_idle();
+    wait_queue_frames(floor_queue, 25, 2000, "25 frames in the reserve queue");
+    if (queue_length[floor_queue] != 50 || pushout_seen[floor_queue] != 0) begin
+      fail($sformatf(
+           "testbench: reserve queue holds %0d cells after %0d pushouts, expected 50 and none",
+           queue_length[floor_queue],
+           pushout_seen[floor_queue]
+           ));
+    end
+    fork
+      begin : floor_watch
+        forever begin
+          @(posedge clk);
+          if (queue_length[floor_queue] < floor_reserve) begin
+            fail($sformatf(
+                 "queue %0d at %0d cells, below its reserve of %0d, at cycle %0d",
+                 floor_queue,
+                 queue_length[floor_queue],
+                 floor_reserve,
+                 cycle
+                 ));
+          end
+        end
+      end
+    join_none
+    read_shared_free(value);
+    config_write(REG_RESERVE + 4 * idle, reserve_now[idle] + value - HEADROOM + 24);
+    repeat (400) @(posedge clk);
+    disable floor_watch;
+    config_write(REG_WATERMARK + 4 * floor_queue, 0);
+    read_register(REG_WATERMARK + 4 * floor_queue, value);
+    figure("pushouts of a queue 9 cells above its reserve of 41", $sformatf(
+           "%0d, longest run of consecutive cycles %0d, %0d cells left",
+           pushout_seen[floor_queue],
+           pushout_longest_run[floor_queue],
+           value
+           ));
+    if (pushout_seen[floor_queue] != 4 || value != 42) begin
+      fail($sformatf(
+           "queue %0d: %0d pushouts leave %0d cells, expected 4 leaving 42",
+           floor_queue,
+           pushout_seen[floor_queue],
+           value
+           ));
+    end
+
+    config_write(REG_RESERVE + 4 * idle, 0);
+    drain();
+    check_statistics();
+    check_model();
+    pass();
+  endtask
+
+  // RESERVES HELD WITH MAX NOT ELIGIBLE
+  task automatic test_max_paused_reserves();
+    int reserve = (NUM_CELLS - NUM_PORTS * PROTECTED_RESERVE - 160) / (7 * NUM_PORTS) - 2;
+    int protected_frames = PROTECTED_RESERVE / 8;
+    int protected_sent = 0;
+    int protected_lost = 0;
+    int value;
+    watchdog_limit = 400_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= '1;
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    // Every class 0 to 6 queue ends one two-cell frame above its reserve, behind an 8-cell head,
+    // so no key is above zero.
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q % NUM_CLASSES != NUM_CLASSES - 1) config_write(REG_RESERVE + 4 * q, reserve);
+    end
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      int dest = (s + 1) % NUM_PORTS;
+      for (int c = 0; c < NUM_CLASSES - 1; c++) begin
+        fill(s, 1, 512, c, dest);
+        fill(s, reserve - 8, 64, c, dest);
+        fill(s, 1, 100, c, dest);
+      end
+    end
+    wait_ingress_idle();
+    repeat (50) @(posedge clk);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q % NUM_CLASSES == NUM_CLASSES - 1) continue;
+      if (queue_length[q] != reserve + 2 || queue_frames[q] != reserve - 6) begin
+        fail($sformatf(
+             "testbench: queue %0d holds %0d cells in %0d frames after the fill, expected %0d in %0d",
+             q,
+             queue_length[q],
+             queue_frames[q],
+             reserve + 2,
+             reserve - 6
+             ));
+      end
+    end
+    read_register(REG_MAX_QUEUE, value);
+    figure("after the fill", $sformatf(
+           "RESERVE %0d on every class 0 to 6 queue, MAX_QUEUE %0d with key %0d, %0d pushouts",
+           reserve,
+           value & 'h7F,
+           (value >> 16) & 'h1FFF,
+           pushout_total
+           ));
+    if (((value >> 16) & 'h1FFF) != 0 || pushout_total != 0) begin
+      fail($sformatf("key[Max] %0d and %0d pushouts with no queue eligible",
+                     (value >> 16) & 'h1FFF, pushout_total));
+    end
+
+    // Overload on classes 0 to 6 with every port still paused, and protected frames within
+    // their reserve spread through it
+    traffic.paced = 1'b1;
+    for (int s = 0; s < NUM_PORTS; s++) begin
+      mlw_random r = source_rng[s];
+      int next_protected = 0;
+      for (int i = 0; i < 24; i++) begin
+        if (next_protected < protected_frames && i % 5 == 3) begin
+          fill(s, 1, 512, NUM_CLASSES - 1, (s + 2) % NUM_PORTS);
+          next_protected++;
+        end
+        traffic.add_directed(traffic.make_frame(s, r.range(64, 1500), r.range(0, NUM_CLASSES - 2),
+                                                1 << r.range(0, NUM_PORTS - 1)));
+      end
+      while (next_protected < protected_frames) begin
+        fill(s, 1, 512, NUM_CLASSES - 1, (s + 2) % NUM_PORTS);
+        next_protected++;
+      end
+    end
+    wait_ingress_idle();
+    repeat (200) @(posedge clk);
+    read_register(REG_MAX_QUEUE, value);
+    figure("at the end of the overload", $sformatf(
+           "MAX_QUEUE %0d with key %0d, %0d pushouts, smallest margin over the reserve %0d cells",
+           value & 'h7F,
+           (value >> 16) & 'h1FFF,
+           pushout_total,
+           reserve_slack_min
+           ));
+    drain();
+    check_statistics();
+    foreach (scoreboard.frames[key]) begin
+      mlw_frame f = scoreboard.frames[key];
+      if (f.class_id != NUM_CLASSES - 1 || !f.received) continue;
+      protected_sent++;
+      if (f.missing != 0) protected_lost++;
+    end
+    figure("protected-class frames lost", $sformatf("%0d of %0d", protected_lost, protected_sent));
+    if (protected_lost != 0) fail($sformatf("%0d protected-class frames lost", protected_lost));
+    if (protected_sent != NUM_PORTS * protected_frames) begin
+      fail($sformatf("testbench: %0d protected-class frames went in, expected %0d", protected_sent,
+                     NUM_PORTS * protected_frames));
+    end
+    if (drop_sum == 0) fail("no copy was dropped, so the shared pool never ran out");
+    check_model();
+    pass();
+  endtask
+
+  // USE CASE 2 WITH MULTICAST
+  task automatic test_hot_spot_multicast(input int cycles);
+    mlw_pushout_model exact;
+    mlw_pushout_model quasi;
+    real loss;
+    real loss_exact;
+    real loss_quasi;
+    real difference;
+    real copies_per_frame;
+    longint offered;
+    watchdog_limit = longint'(cycles) + 200_000;
+    set_sinks(SINK_MAC);
+    hot_port = '{0, NUM_PORTS / 4 + 1, NUM_PORTS / 2 + 2, NUM_PORTS - 1};
+    foreach (hot_port[i]) is_hot[hot_port[i]] = 1'b1;
+    light_sources = (NUM_PORTS > 8) ? NUM_PORTS / 4 : 1;
+    hot_sources = NUM_PORTS - light_sources;
+
+    // A quarter of the hot frames carry 2 to 4 copies, so the source load is cut to keep each hot
+    // output at 1.5 times line rate.
+    multicast_percent = 25;
+    copies_per_frame = 1.0 + 0.25 * 2.0;
+    hot_load = 4.0 * 1.5 / real'(hot_sources) / copies_per_frame;
+    light_load = 0.2 * real'(NUM_PORTS - 4) / real'(light_sources);
+    run_feed(FEED_HOT_SPOT, cycles);
+    drain();
+    check_statistics();
+
+    offered = offered_copies();
+    exact = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, VICTIM_EXACT);
+    exact.replay(scoreboard.events);
+    quasi = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, VICTIM_QUASI);
+    quasi.replay(scoreboard.events);
+    loss = real'(scoreboard.missing_total()) / real'(offered);
+    loss_exact = real'(exact.lost_copies()) / real'(offered);
+    loss_quasi = real'(quasi.lost_copies()) / real'(offered);
+    difference = (loss_exact > 0.0) ? (loss - loss_exact) / loss_exact : 1.0;
+    figure("offered load", $sformatf(
+           "%0d copies, %0d multicast frames with %0d copies, %0d bursts, hot sources at %.0f%%",
+           offered,
+           multicast_frames,
+           multicast_copies,
+           burst_count,
+           100.0 * hot_load
+           ));
+    figure("copy loss of the block", $sformatf(
+           "%.4f (%0d of %0d)", loss, scoreboard.missing_total(), offered));
+    figure("copy loss of the model, exact pushout", $sformatf(
+           "%.4f (%0d dropped, %0d pushed out, %0d of %0d departures replaced, %0d idle)",
+           loss_exact,
+           exact.dropped_copies,
+           exact.pushouts,
+           exact.substitutions,
+           scoreboard.frames_out,
+           exact.idle_sends
+           ));
+    figure("copy loss of the model, quasi pushout", $sformatf(
+           "%.4f (%0d dropped, %0d pushed out), mean victim to longest %.3f",
+           loss_quasi,
+           quasi.dropped_copies,
+           quasi.pushouts,
+           quasi.mean_victim_ratio()
+           ));
+    figure("block loss relative to exact pushout", $sformatf("%.1f%%, limit 10%%", 100.0 * difference));
+    figure("mean ratio of victim length to longest queue length at each pushout", $sformatf(
+           "%.3f over %0d pushouts, target 0.9", victim_ratio(), ratio_count));
+
+    // The model keeps no replicator FIFO and appends a frame's copies at once, and a departure
+    // it cannot match is replaced, so many replacements make the comparison unfair.
+    if (exact.substitutions * 10 > scoreboard.frames_out) begin
+      $display("NOTE %s: the model replaced %0d of %0d departures, so the loss comparison is weak",
+               test_name, exact.substitutions, scoreboard.frames_out);
+    end
+    if (multicast_frames == 0) fail("no multicast frame was offered");
+    if (exact.lost_copies() == 0) fail("the model lost no copy, so the buffer never filled");
+    if (difference > 0.10 || difference < -0.10) begin
+      fail($sformatf(
+           "copy loss %.4f differs from exact pushout's %.4f by %.1f%%",
+           loss,
+           loss_exact,
+           100.0 * difference
+           ));
+    end
+    check_model();
+    pass();
+  endtask
+
   // TEST SELECTION
   initial begin
     int cycles;
@@ -1068,6 +1543,9 @@ module mlw_pushout_harness
     foreach (is_hot[p]) is_hot[p] = 1'b0;
     burst_count = 0;
     burst_cells = 0;
+    multicast_percent = 0;
+    multicast_frames = 0;
+    multicast_copies = 0;
     $display("%s: seed %0d", test_name, seed);
 
     armed = 1'b0;
@@ -1092,6 +1570,9 @@ module mlw_pushout_harness
       "own_queue": test_own_queue();
       "small_victims": test_small_victims();
       "head_in_transmission": test_head_in_transmission();
+      "same_cycle_removal": test_same_cycle_removal();
+      "max_paused_reserves": test_max_paused_reserves();
+      "hot_spot_multicast": test_hot_spot_multicast((cycles != 0) ? cycles : 150_000);
       default: fail($sformatf("no test named %s", test));
     endcase
   end

@@ -33,13 +33,29 @@ module mlw_tb_pushout_v8;
   logic pushout_done;
   int pushout_queue;
   int queue_length[NUM_QUEUES];
+  int queue_frames[NUM_QUEUES];
+  logic dequeue_request_valid;
+  int dequeue_request_queue;
+  logic pushout_request_valid;
+  int pushout_request_queue;
+  logic dequeue_valid;
+  logic dequeue_done;
+  int dequeue_queue;
 
   assign pushout_valid = u_dut.u_tm.queue_admission_response_valid;
   assign pushout_done  = u_dut.u_tm.queue_admission_response_done;
   assign pushout_queue = int'(u_dut.u_tm.queue_admission_response_queue);
+  assign dequeue_request_valid = u_dut.u_tm.egress_queue_dequeue_valid;
+  assign dequeue_request_queue = int'(u_dut.u_tm.egress_queue_dequeue_queue);
+  assign pushout_request_valid = u_dut.u_tm.admission_queue_pushout_valid;
+  assign pushout_request_queue = int'(u_dut.u_tm.admission_queue_pushout_queue);
+  assign dequeue_valid = u_dut.u_tm.queue_egress_response_valid;
+  assign dequeue_done = u_dut.u_tm.queue_egress_response_done;
+  assign dequeue_queue = int'(u_dut.u_tm.queue_egress_response_queue);
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     assign queue_length[q] = int'(u_dut.u_tm.queue_length[q]);
+    assign queue_frames[q] = int'(u_dut.u_tm.queue_frames[q]);
   end
 
   mlw_pushout_harness #(
@@ -74,7 +90,15 @@ module mlw_tb_pushout_v8;
     .pushout_valid(pushout_valid),
     .pushout_done(pushout_done),
     .pushout_queue(pushout_queue),
-    .queue_length(queue_length)
+    .queue_length(queue_length),
+    .queue_frames(queue_frames),
+    .dequeue_request_valid(dequeue_request_valid),
+    .dequeue_request_queue(dequeue_request_queue),
+    .pushout_request_valid(pushout_request_valid),
+    .pushout_request_queue(pushout_request_queue),
+    .dequeue_valid(dequeue_valid),
+    .dequeue_done(dequeue_done),
+    .dequeue_queue(dequeue_queue)
   );
 
   mlw_tm_v8 u_dut (

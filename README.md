@@ -84,6 +84,7 @@ Every figure was measured by the make target named beside it, on the RTL of this
 | Use case 2, V16: frame loss against exact pushout | 0.1691 against 0.1689 (0.1%) | within 10% | `make test TEST=v16_hot_spot` |
 | Use case 2, V16: mean victim length over longest length | 0.999 over 857 pushouts | 0.9 | `make test TEST=v16_hot_spot` |
 | Use case 2, V8: loss against exact pushout, victim ratio | 0.1872 against 0.1861 (0.6%), 1.000 | within 10%, 0.9 | `make test TEST=v8_hot_spot` |
+| Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +2.3% and +1.1%, victim ratio 0.994 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
 | Use case 3, V16: protected-class loss, latency after E | 0 of 87 lost; at most 10 ready cycles | no loss; 64 cycles | `make test TEST=v16_isolation` |
 | Use case 3, V16: pushouts below a reserve | none of 940 (smallest margin 26 cells) | none | `make test TEST=v16_isolation` |
 | Use case 3, V8 | 0 of 40 lost; at most 14 ready cycles; none of 392 below a reserve | as V16 | `make test TEST=v8_isolation` |
@@ -108,10 +109,11 @@ and report on every `make test` without failing it.
   maximum frame, which holds the trigger off for two cycles, so back-to-back pushouts of one-cell
   frames run at half rate. V8 passes only because its test offers half the load. The fix is to
   hand the refreshed head from the queue manager to the engine in that cycle.
-- `v16_pushout_toggle` and `v16_reserve_rewrite` fail on the reference model's check of the drops.
-  Following the ports, the model cannot place three (and twelve) drops that the block made, and we
-  have not yet decided whether the model or the design is wrong. Their own checks (no pushout while
-  disabled, no queue below its reserve) pass.
+- `v16_pushout_toggle`, `v16_reserve_rewrite`, `v16_max_paused_reserves` and
+  `v8_max_paused_reserves` fail on the reference model's check of the drops. Following the ports,
+  the model cannot place a few drops that the block made (three to twelve per test), and we have
+  not yet decided whether the model or the design is wrong. Their own checks pass: no pushout while
+  disabled, no queue below its reserve, and no protected-class loss with Max paused.
 - Use case 4 is missed on V8: 0.58 queue appends per cycle (37.2 M/s) under broadcast overload
   against 64 M/s (`v8_uc4_broadcast_rate`). V16 reaches one per cycle. The cause is known. The
   broadcasts of eight ports arrive in bursts of up to 64 copies, and an entry headroom H_e of
@@ -138,9 +140,6 @@ and report on every `make test` without failing it.
   counters behind the bus.
 - The read data of the SRAM macros passes a 4:1 bank mux and reaches the egress about 8 ns into the
   cycle at the slow corner, by the macro datasheet figures. This is not yet timed.
-- Two review cases have no top-level test yet: a dequeue and a pushout of a one-frame queue in the
-  same cycle (covered by the queue manager's unit tests and proof), and every class 0 to 6 queue one
-  frame above its reserve with Max paused (covered by the admission unit tests).
 - An ingress port can put a cell into the write slot at most every second cycle. Only frames of one
   beat fill cells that fast.
 - The chain FIFO holds NUM_CELLS chains, which takes three more two-port macros than planned,
