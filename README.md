@@ -121,9 +121,12 @@ and report on every `make test` without failing it.
   the test reached one append per cycle in a trial, but the change is not yet made or tested on
   V16.
 - `v8_paused_two_copy` fails: 11 copies lost where exact pushout loses 8.
-- Synthesis and timing at full size have no figure yet. The first `make synth` of V16 and V8 was
-  still in technology mapping after more than an hour, so no cell count, area or slack exists, and
-  `make pnr` and the gate-level check of the netlist are not built.
+- Synthesis and timing at full size have no figure yet. A flat `make synth` of V16 was still in
+  technology mapping after more than ninety minutes, and a hierarchical run of V8
+  (SYNTH_HIERARCHICAL=1) spent over forty minutes mapping the admission engine alone, so no cell
+  count, area or slack exists. `make pnr` and the gate-level check of the netlist are not built.
+- `.ci/run` took 47 minutes on the 8-core machine while other builds shared it, against the half
+  hour that the checks aim at. Most of it is Verilator compiling the testbenches and the mutants.
 - The coverage target (line and branch coverage and the test plan's cover points) is not built.
 - Cell and entry ownership are proved only to a bounded depth (12 and 7 cycles). Cell
   conservation across the whole block is checked in simulation on every cycle, not proved.
