@@ -123,7 +123,7 @@ and report on every `make test` without failing it.
 - `v8_paused_two_copy` fails: 11 copies lost where exact pushout loses 8.
 - Synthesis and timing at full size have no figure yet. A flat `make synth` of V16 was still in
   technology mapping after more than ninety minutes, and a hierarchical run of V8
-  (SYNTH_HIERARCHICAL=1) spent over forty minutes mapping the admission engine alone, so no cell
+  (SYNTH_HIERARCHICAL=1) spent over twenty-five minutes mapping the admission engine alone, so no cell
   count, area or slack exists. `make pnr` and the gate-level check of the netlist are not built.
 - `.ci/run` took 47 minutes on the 8-core machine while other builds shared it, against the half
   hour that the checks aim at. Most of it is Verilator compiling the testbenches and the mutants.
