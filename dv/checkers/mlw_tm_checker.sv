@@ -31,8 +31,8 @@ module mlw_tm_checker
   bit in_use[NUM_CELLS];
   cell_id_t shadow_link[NUM_CELLS];
   int unsigned used_cells;
-  int unsigned violations;
-  bit armed;  // set by the first reset, because the state before it is random
+  int unsigned violations = 0;
+  bit armed = 1'b0;  // set by the first reset, because the state before it is random
 
   function automatic int unsigned free_chain(chain_t chain, string source);
     cell_id_t current;
