@@ -38,6 +38,7 @@ module mlw_admission
     input logic replicator_admission_release_protected,
     input logic queue_admission_free_valid,
     input frame_record_t queue_admission_free_record,
+    input logic queue_admission_free_pushout,
 
     // PUSHOUT
     input logic queue_admission_pushout_ready,
@@ -650,6 +651,7 @@ module mlw_admission
       .response_frame   (queue_admission_response_frame),
       .free_valid       (queue_admission_free_valid),
       .free_record      (queue_admission_free_record),
+      .free_pushout     (queue_admission_free_pushout),
       .promised_cells   (promised_cells),
       .pushout_issue    (pushout_issue)
   );

@@ -32,6 +32,7 @@ module mlw_pushout_engine
     // FREED FRAMES
     input logic free_valid,
     input frame_record_t free_record,
+    input logic free_pushout,
 
     output count_t promised_cells,
     output logic   pushout_issue
@@ -50,8 +51,7 @@ module mlw_pushout_engine
 
   logic response_unicast;
   frame_cells_t response_cells;
-  logic free_unicast;
-  logic bypass;
+  logic free_promised;
   logic promise_push;
   logic promise_pop;
   frame_cells_t promise_head;
@@ -109,16 +109,14 @@ module mlw_pushout_engine
   end
 
   // PROMISES IN FLIGHT
-  // Free records carry no frame id. A unicast record of the same size as the oldest promise
-  // retires it. Pushout releases leave the release pipeline in order, so no promise outlives
-  // its own record, but an egress release of the same size can retire one early.
+  // A unicast pushout is freed at least two cycles after its response, and pushout releases
+  // leave the release pipeline in order, so the marked free of a unicast frame always retires
+  // the oldest promise.
   assign response_unicast = response_valid && response_done && !response_frame.multicast;
   assign response_cells = response_unicast ? response_frame.cells : '0;
-  assign free_unicast = free_valid && (free_record.planned == copies_t'(1));
-  assign bypass = response_unicast && free_unicast && promise_empty &&
-      (free_record.cells == response_frame.cells);
-  assign promise_push = response_unicast && !bypass;
-  assign promise_pop = free_unicast && !promise_empty && (promise_head == free_record.cells);
+  assign free_promised = free_valid && free_pushout && (free_record.planned == copies_t'(1));
+  assign promise_push = response_unicast;
+  assign promise_pop = free_promised && !promise_empty;
 
   mlw_fifo #(
       .WIDTH(FRAME_CELLS_W),
@@ -156,6 +154,7 @@ module mlw_pushout_engine
           response_frame.frame,
           response_frame.bytes,
           free_record.tail,
+          free_record.cells,
           free_record.charge
       };
 

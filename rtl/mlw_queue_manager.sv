@@ -46,6 +46,7 @@ module mlw_queue_manager
     input logic buffer_queue_chain_pause,
     output logic queue_admission_free_valid,
     output frame_record_t queue_admission_free_record,
+    output logic queue_admission_free_pushout,
 
     // CONFIGURATION
     input count_t [NUM_QUEUES-1:0] csr_reserve,
@@ -145,7 +146,8 @@ module mlw_queue_manager
       .queue_buffer_chain           (queue_buffer_chain),
       .buffer_queue_chain_pause     (buffer_queue_chain_pause),
       .queue_admission_free_valid   (queue_admission_free_valid),
-      .queue_admission_free_record  (queue_admission_free_record)
+      .queue_admission_free_record  (queue_admission_free_record),
+      .queue_admission_free_pushout (queue_admission_free_pushout)
   );
 
 endmodule

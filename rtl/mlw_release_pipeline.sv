@@ -25,7 +25,8 @@ module mlw_release_pipeline
     output chain_t queue_buffer_chain,
     input logic buffer_queue_chain_pause,
     output logic queue_admission_free_valid,
-    output frame_record_t queue_admission_free_record
+    output frame_record_t queue_admission_free_record,
+    output logic queue_admission_free_pushout
 );
 
   localparam int unsigned PUSHOUT_DEPTH = 4;
@@ -42,10 +43,12 @@ module mlw_release_pipeline
 
   // SELECT STAGE
   logic release_valid_r0;
+  logic release_pushout_r0;
   frame_index_t release_frame_r0;
 
   // UPDATE STAGE
   logic release_valid_r1;
+  logic release_pushout_r1;
   frame_index_t release_frame_r1;
   frame_record_t record_r1;
   copies_t count_read_r1;
@@ -94,6 +97,7 @@ module mlw_release_pipeline
   // Egress releases are never held, so pushout releases wait for a free cycle.
   assign pushout_pop = !pushout_empty && !egress_queue_release_valid && !buffer_queue_chain_pause;
   assign release_valid_r0 = egress_queue_release_valid || pushout_pop;
+  assign release_pushout_r0 = !egress_queue_release_valid;
   assign release_frame_r0 = egress_queue_release_valid
       ? egress_queue_release_frame[CELL_ADDR_W-1:0] : pushout_frame;
 
@@ -107,9 +111,11 @@ module mlw_release_pipeline
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_frame_r1 <= '0;
+      release_frame_r1   <= '0;
+      release_pushout_r1 <= 1'b0;
     end else if (release_valid_r0) begin
-      release_frame_r1 <= release_frame_r0;
+      release_frame_r1   <= release_frame_r0;
+      release_pushout_r1 <= release_pushout_r0;
     end
   end
 
@@ -189,6 +195,8 @@ module mlw_release_pipeline
   end
 
   // FREED FRAME OUTPUT
+  // The mark names the source of the release that freed the frame, so the pushout engine retires
+  // a promise only on the free of its own pushout.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_buffer_chain_valid   <= 1'b0;
@@ -203,6 +211,7 @@ module mlw_release_pipeline
     if (!rst_n) begin
       queue_buffer_chain <= '0;
       queue_admission_free_record <= '0;
+      queue_admission_free_pushout <= 1'b0;
     end else if (release_valid_r1 && freed_r1) begin
       queue_buffer_chain <= '{
           head: cell_id_t'(release_frame_r1),
@@ -210,6 +219,7 @@ module mlw_release_pipeline
           cells: record_r1.cells
       };
       queue_admission_free_record <= record_r1;
+      queue_admission_free_pushout <= release_pushout_r1;
     end
   end
 

@@ -102,6 +102,7 @@ module mlw_tm
   logic buffer_queue_chain_pause;
   logic queue_admission_free_valid;
   frame_record_t queue_admission_free_record;
+  logic queue_admission_free_pushout;
 
   // STATE AND STATUS
   count_t buffer_free_cells;
@@ -235,6 +236,7 @@ module mlw_tm
     .buffer_queue_chain_pause      (buffer_queue_chain_pause),
     .queue_admission_free_valid    (queue_admission_free_valid),
     .queue_admission_free_record   (queue_admission_free_record),
+    .queue_admission_free_pushout  (queue_admission_free_pushout),
     .csr_reserve                   (csr_reserve),
     .queue_frames                  (queue_frames),
     .queue_length                  (queue_length),
@@ -286,6 +288,7 @@ module mlw_tm
     .replicator_admission_release_protected(replicator_admission_release_protected),
     .queue_admission_free_valid            (queue_admission_free_valid),
     .queue_admission_free_record           (queue_admission_free_record),
+    .queue_admission_free_pushout          (queue_admission_free_pushout),
     .queue_admission_pushout_ready         (queue_admission_pushout_ready),
     .admission_queue_pushout_valid         (admission_queue_pushout_valid),
     .admission_queue_pushout_queue         (admission_queue_pushout_queue),

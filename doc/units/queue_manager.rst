@@ -87,9 +87,17 @@ select     an egress release goes in at once. Otherwise the head of the pushout 
 update     released = the forwarded count, else 0 if the frame's zero flag is set, else the RAM
            word. When released + 1 = planned the frame is freed. Otherwise released + 1 is
            written back. The zero flag is cleared.
-output     ``queue_buffer_chain`` = {frame id, record tail, record cells} and
-           ``queue_admission_free_record`` = the record, both registered and valid together
+output     ``queue_buffer_chain`` = {frame id, record tail, record cells},
+           ``queue_admission_free_record`` = the record and ``queue_admission_free_pushout`` = the
+           source of the freeing release, all registered and valid together
 ========== ========================================================================================
+
+``queue_admission_free_pushout`` is high when the release that freed the frame came from the
+pushout port, and low when it came from the egress. A pushed-out unicast frame is always freed by
+its own pushout release, so the pushout engine retires a promise only on a marked unicast free.
+Because pushout releases pass the pipeline in the order they were done, the marked unicast frees
+arrive in the order of the done unicast pushout responses. A multicast frame is marked by whichever
+of its releases completes the count, which the pushout engine ignores.
 
 * An egress release in cycle T frees its frame (when it is the last copy) on the chain output in
   cycle T+2. A pushout done in cycle T enters the FIFO at the end of T and frees its frame no
@@ -104,7 +112,7 @@ output     ``queue_buffer_chain`` = {frame id, record tail, record cells} and
 
 The pushout release FIFO is an ``mlw_fifo`` of 4 frame ids. Pushout releases wait in it for a cycle
 with no egress release and no chain pause, because egress releases are never held.
-``queue_admission_p  ushout_ready`` is high while the FIFO has a free slot and
+``queue_admission_pushout_ready`` is high while the FIFO has a free slot and
 ``buffer_queue_chain_pause`` is low. The FIFO takes the pushout in the cycle it is decided, so one
 free slot is enough and it never overflows. After the pause rises, at most two chains from releases
 already in the pipeline and the chains of egress releases still reach the chain FIFO.
@@ -138,7 +146,9 @@ that no removal is made from an empty queue or of an entry other than the head, 
 allocated or freed twice, that no frame is released more often than planned or freed twice, that a
 freed frame carries its record, that the release FIFO never overflows, that the pool has an entry
 at every append, that dequeue and pushout never remove one queue's head in one cycle, and that
-every request is answered in the next cycle.
+every request is answered in the next cycle. For the free mark it checks that a marked free had a
+pushed-out copy, that an unmarked free had a copy sent by the egress, and that every marked unicast
+free is the oldest done unicast pushout not yet freed.
 
 The unit testbench (``dv/unit/queue_manager``) plays the ingress, the replicator, the egress, the
 admission engine and the chain FIFO. Its list model is written from the interface rules above and
@@ -146,8 +156,9 @@ learns entry ids only from ``queue_head``. It checks every response, the queue s
 queue, the free entries, and every chain and free record (the frame's record, after its last
 release, exactly once), all on every cycle. A frame whose copies were all released by the egress
 must be freed exactly two cycles after the last release. A frame with a pushed-out copy must be
-freed within 7 cycles that have no egress release and no pause. Each build (full, V8, small) has a
-bench instance, chosen by ``+size``.
+freed within 7 cycles that have no egress release and no pause. The bench also models the release
+FIFO, so it knows which release completes each frame and checks the free mark exactly. Each build
+(full, V8, small) has a bench instance, chosen by ``+size``.
 
 ================== ================================================================================
 test               stimulus
@@ -162,9 +173,14 @@ qm_full_directed   one queue in one cycle, pushouts every cycle past the queue's
                    and pushout in six orders, one release per cycle sustained
 qm_small_pool      every entry allocated, then two removals a cycle to empty, twice, which drives
 qm_full_pool       the stash both ways
+qm_small_mark      unicast pushouts every cycle while the egress releases frames of the same size
+qm_full_mark       every cycle, so the pushed-out frames wait in the release FIFO and unmarked frees
+                   of the same size pass them, in four rounds of 2, 3, 4 and 1 cells
 ================== ================================================================================
 
 The random tests fail unless the run reaches each meeting a minimum number of times: dequeue
 beating a pushout, append as the last copy leaves, stale dequeues, back-to-back removals and
 pushouts, two frees in a cycle, each pushout cancel reason, multicast frames freed by egress and by
-pushout, and releases of one frame in one cycle and on consecutive cycles.
+pushout, releases of one frame in one cycle and on consecutive cycles, and marked unicast and
+multicast frees. The mark tests fail unless at least 20 marked unicast frees and 8 unmarked frees
+of the same size as the oldest outstanding pushout are seen.

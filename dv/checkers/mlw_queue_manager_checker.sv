@@ -26,6 +26,7 @@ module mlw_queue_manager_checker
     input logic queue_admission_pushout_ready,
     input logic queue_admission_response_valid,
     input logic queue_admission_response_done,
+    input frame_desc_t queue_admission_response_frame,
     input logic state_pool_dequeue_valid,
     input entry_id_t state_pool_dequeue_entry,
     input logic state_pool_pushout_valid,
@@ -45,6 +46,7 @@ module mlw_queue_manager_checker
     input chain_t queue_buffer_chain,
     input logic queue_admission_free_valid,
     input frame_record_t queue_admission_free_record,
+    input logic queue_admission_free_pushout,
 
     // QUEUE STATE
     input count_t [NUM_QUEUES-1:0] queue_frames,
@@ -64,6 +66,10 @@ module mlw_queue_manager_checker
   bit frame_live[NUM_CELLS];
   frame_record_t frame_record[NUM_CELLS];
   int unsigned frame_released[NUM_CELLS];
+  int unsigned frame_pushed_out[NUM_CELLS];
+
+  // UNICAST PUSHOUTS AWAITING THEIR FREE
+  int unsigned promised_frames[$];
 
   // HANDSHAKES
   property response_follows(logic request, logic response);
@@ -179,6 +185,11 @@ module mlw_queue_manager_checker
       end
       if (state_release_valid) begin
         release_copy(int'(state_release_frame));
+        frame_pushed_out[int'(state_release_frame)]++;
+      end
+      if (queue_admission_response_valid && queue_admission_response_done
+          && !queue_admission_response_frame.multicast) begin
+        promised_frames.push_back(int'(queue_admission_response_frame.frame));
       end
       if (ingress_queue_record_valid_s1) begin
         record_frame(int'(ingress_queue_record_frame_s1), ingress_queue_record_s1);
@@ -196,7 +207,9 @@ module mlw_queue_manager_checker
       entry_taken[entry] = 1'b0;
       frame_live[entry] = 1'b0;
       frame_released[entry] = 0;
+      frame_pushed_out[entry] = 0;
     end
+    promised_frames.delete();
   endfunction
 
   task automatic remove_head(int queue, entry_id_t entry);
@@ -238,6 +251,7 @@ module mlw_queue_manager_checker
     frame_live[frame] = 1'b1;
     frame_record[frame] = record;
     frame_released[frame] = 0;
+    frame_pushed_out[frame] = 0;
   endtask
 
   task automatic release_copy(int frame);
@@ -261,7 +275,30 @@ module mlw_queue_manager_checker
             && queue_buffer_chain.cells == frame_record[frame].cells
             && queue_admission_free_record == frame_record[frame])
     else $error("frame %0d freed with a chain or record that differs from its record", frame);
+    check_mark(frame);
     frame_live[frame] = 1'b0;
+  endtask
+
+  // A marked free came through the pushout port, an unmarked one through the egress. The pushout
+  // engine retires its oldest promise on a marked unicast free, so that free must be the oldest
+  // unicast pushout whose cells are still out.
+  task automatic check_mark(int frame);
+    int unsigned sent;
+    sent = frame_released[frame] - frame_pushed_out[frame];
+    assert (queue_admission_free_pushout ? frame_pushed_out[frame] != 0 : sent != 0)
+    else
+      $error(
+          "frame %0d freed with mark %b after %0d pushed-out and %0d sent copies",
+          frame,
+          queue_admission_free_pushout,
+          frame_pushed_out[frame],
+          sent
+      );
+    if (frame_record[frame].planned == copies_t'(1) && queue_admission_free_pushout) begin
+      assert (promised_frames.size() != 0 && promised_frames[0] == frame)
+      else $error("marked free of unicast frame %0d is not the oldest unicast pushout", frame);
+      if (promised_frames.size() != 0) void'(promised_frames.pop_front());
+    end
   endtask
 
 endmodule
@@ -286,6 +323,7 @@ bind mlw_queue_manager mlw_queue_manager_checker #(
     .queue_admission_pushout_ready (queue_admission_pushout_ready),
     .queue_admission_response_valid(queue_admission_response_valid),
     .queue_admission_response_done (queue_admission_response_done),
+    .queue_admission_response_frame(queue_admission_response_frame),
     .state_pool_dequeue_valid      (state_pool_dequeue_valid),
     .state_pool_dequeue_entry      (state_pool_dequeue_entry),
     .state_pool_pushout_valid      (state_pool_pushout_valid),
@@ -303,6 +341,7 @@ bind mlw_queue_manager mlw_queue_manager_checker #(
     .queue_buffer_chain            (queue_buffer_chain),
     .queue_admission_free_valid    (queue_admission_free_valid),
     .queue_admission_free_record   (queue_admission_free_record),
+    .queue_admission_free_pushout  (queue_admission_free_pushout),
     .queue_frames                  (queue_frames),
     .queue_length                  (queue_length),
     .queue_head                    (queue_head),

@@ -48,6 +48,7 @@ module mlw_queue_manager_bench
   logic buffer_queue_chain_pause;
   logic queue_admission_free_valid;
   frame_record_t queue_admission_free_record;
+  logic queue_admission_free_pushout;
   count_t [NUM_QUEUES-1:0] csr_reserve;
   count_t [NUM_QUEUES-1:0] queue_frames;
   count_t [NUM_QUEUES-1:0] queue_length;
@@ -89,6 +90,7 @@ module mlw_queue_manager_bench
       .buffer_queue_chain_pause      (buffer_queue_chain_pause),
       .queue_admission_free_valid    (queue_admission_free_valid),
       .queue_admission_free_record   (queue_admission_free_record),
+      .queue_admission_free_pushout  (queue_admission_free_pushout),
       .csr_reserve                   (csr_reserve),
       .queue_frames                  (queue_frames),
       .queue_length                  (queue_length),
@@ -111,6 +113,7 @@ module mlw_queue_manager_bench
     int pushed_out;
     longint due;  // cycle of the last release, -1 before
     int free_cycles;  // cycles since then with the release pipeline free for pushed-out copies
+    bit last_by_pushout;  // source of the last release through the pipeline
   } frame_t;
 
   typedef struct {
@@ -159,6 +162,8 @@ module mlw_queue_manager_bench
   append_t pending[$];
   release_t release_plan[$];
   int due_frames[$];
+  int pushout_waiting[$];  // pushed-out frames in the release FIFO
+  int promises[$];  // unicast frames pushed out and not yet freed
   int reserve[NUM_QUEUES];
   bit removed_last[NUM_QUEUES];
   bit removed_now[NUM_QUEUES];
@@ -205,6 +210,9 @@ module mlw_queue_manager_bench
   int cover_chains;
   int cover_stash_spill;
   int cover_stash_fill;
+  int cover_marked_unicast;
+  int cover_marked_multicast;
+  int cover_same_size_passed;
   int last_release_frame;
   longint last_release_cycle;
 
@@ -246,6 +254,8 @@ module mlw_queue_manager_bench
     pending.delete();
     release_plan.delete();
     due_frames.delete();
+    pushout_waiting.delete();
+    promises.delete();
     expect_dequeue = '{valid: 0, done: 0, queue: 0, frame: '0};
     expect_pushout = '{valid: 0, done: 0, queue: 0, frame: '0};
     ready_last = 0;
@@ -346,6 +356,7 @@ module mlw_queue_manager_bench
       if (queue_admission_free_record !== frames[frame].record) begin
         fail($sformatf("free record of frame %0d differs from its record", frame));
       end
+      check_mark(frame);
       frames[frame].live = 0;
       frames_live--;
       cover_chains++;
@@ -367,6 +378,35 @@ module mlw_queue_manager_bench
         fail($sformatf(
              "frame %0d not freed after %0d free release cycles", frame, PUSHOUT_FREE_BOUND));
       end
+    end
+  endfunction
+
+  // The mark follows the release that completed the frame in the pipeline. A marked unicast free
+  // must be the oldest unicast pushout still waiting for its cells.
+  function automatic void check_mark(int frame);
+    bit unicast;
+    unicast = (frames[frame].record.planned == copies_t'(1));
+    if (queue_admission_free_pushout !== frames[frame].last_by_pushout) begin
+      fail($sformatf(
+           "free of frame %0d marked %b, its last release came from the %s",
+           frame,
+           queue_admission_free_pushout,
+           frames[frame].last_by_pushout ? "pushout port" : "egress"
+           ));
+    end
+    if (!unicast) begin
+      if (frames[frame].last_by_pushout) cover_marked_multicast++;
+      return;
+    end
+    if (frames[frame].last_by_pushout) begin
+      if (promises.size() == 0 || promises[0] != frame) begin
+        fail($sformatf("marked free of frame %0d is not the oldest unicast pushout", frame));
+      end
+      void'(promises.pop_front());
+      cover_marked_unicast++;
+    end else if (promises.size() != 0
+                 && frames[promises[0]].record.cells == frames[frame].record.cells) begin
+      cover_same_size_passed++;
     end
   endfunction
 
@@ -508,6 +548,8 @@ module mlw_queue_manager_bench
       copy = remove_head(pushout_queue);
       frames[int'(copy.frame.frame)].pushed_out++;
       count_release(int'(copy.frame.frame), 0);
+      pushout_waiting.push_back(int'(copy.frame.frame));
+      if (!copy.frame.multicast) promises.push_back(int'(copy.frame.frame));
     end
     if (request.append) begin
       lists[request.append_queue].push_back('{frame: request.append_frame, entry: -1,
@@ -518,7 +560,14 @@ module mlw_queue_manager_bench
     removed_last = removed_now;
 
     // releases and records
-    if (request.egress_release) count_release(request.release_frame, 1);
+    // An egress release enters the pipeline at once. A pushed-out copy waits from the next cycle
+    // for one with no egress release and no pause.
+    if (request.egress_release) begin
+      count_release(request.release_frame, 1);
+      frames[request.release_frame].last_by_pushout = 0;
+    end else if (!request.pause && pushout_waiting.size() > (pushout_done ? 1 : 0)) begin
+      frames[pushout_waiting.pop_front()].last_by_pushout = 1;
+    end
     if (request.record) begin
       frame_t frame;
       frame.live = 1;
@@ -526,6 +575,7 @@ module mlw_queue_manager_bench
       frame.released = 0;
       frame.pushed_out = 0;
       frame.due = -1;
+      frame.last_by_pushout = 0;
       frames[request.record_frame] = frame;
       frames_live++;
     end
@@ -1150,6 +1200,39 @@ module mlw_queue_manager_bench
     if (frames_live != 0) fail("frames left after sustained releases");
   endtask
 
+  // Unicast pushouts whose releases wait in the release FIFO while the egress releases frames of
+  // the same size, so unmarked frees pass the pushed-out frames.
+  task automatic directed_mark();
+    int pushed_queue;
+    int sent_queue;
+    request_t request;
+    pushed_queue = queue_of(0, 0);
+    sent_queue   = queue_of(NUM_PORTS - 1, 0);
+    foreach (reserve[index]) reserve[index] = 0;
+
+    for (int round = 0; round < 4; round++) begin
+      int cells;
+      cells = (round == 3) ? 1 : 2 + round;
+      repeat (5) enqueue_frame('{pushed_queue}, cells);
+      repeat (5) enqueue_frame('{sent_queue}, cells);
+      idle_cycles(1);
+      while (lists[sent_queue].size() != 0) begin
+        request = idle_request();
+        void'(add_dequeue(request, sent_queue));
+        run_cycle(request);
+      end
+
+      // pushouts every cycle against egress releases every cycle
+      while (lists[pushed_queue].size() != 0 || release_plan.size() != 0) begin
+        request = idle_request();
+        if (lists[pushed_queue].size() != 0) add_pushout(request, pushed_queue);
+        void'(add_release(request));
+        run_cycle(request);
+      end
+      drain();
+    end
+  endtask
+
   // Fills every entry, empties the queues two removals a cycle, and fills them again.
   task automatic directed_pool();
     int queues[$];
@@ -1220,6 +1303,9 @@ module mlw_queue_manager_bench
     cover_chains = 0;
     cover_stash_spill = 0;
     cover_stash_fill = 0;
+    cover_marked_unicast = 0;
+    cover_marked_multicast = 0;
+    cover_same_size_passed = 0;
     rst_n = 0;
     drive_idle();
     foreach (reserve[queue]) reserve[queue] = 0;
@@ -1249,6 +1335,7 @@ module mlw_queue_manager_bench
           directed_release_rate();
         end
         "pool":  directed_pool();
+        "mark":  directed_mark();
         default: fail($sformatf("unknown mode %s", mode));
       endcase
       $display("%s: %0d cycles, %0d chains", test_name, now, cover_chains);
@@ -1265,6 +1352,8 @@ module mlw_queue_manager_bench
                cover_release_same_cycle, cover_release_next_cycle);
       $display("%s: entry stash writes %0d, reads %0d", test_name, cover_stash_spill,
                cover_stash_fill);
+      $display("%s: marked frees unicast %0d, multicast %0d, same size passing a pushout %0d",
+               test_name, cover_marked_unicast, cover_marked_multicast, cover_same_size_passed);
 
       // MEETINGS THE RUN MUST HAVE REACHED
       case (mode)
@@ -1284,6 +1373,12 @@ module mlw_queue_manager_bench
           expect_count("releases of one frame back to back", cover_release_next_cycle, 5);
           expect_count("entry stash writes", cover_stash_spill, 5);
           expect_count("entry stash reads", cover_stash_fill, 5);
+          expect_count("marked unicast free", cover_marked_unicast, 20);
+          expect_count("marked multicast free", cover_marked_multicast, 5);
+        end
+        "mark": begin
+          expect_count("marked unicast free", cover_marked_unicast, 20);
+          expect_count("same-size free passing a pushout", cover_same_size_passed, 8);
         end
         "directed": begin
           expect_count("dequeue beating a pushout", cover_dequeue_beats_pushout, 2);
