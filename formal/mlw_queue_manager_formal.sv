@@ -191,6 +191,7 @@ module mlw_queue_manager_formal
     always_comb begin
       if (rst_n) begin
         a_frames_match : assert (queue_frames[queue] == shadow_frames[queue]);
+        a_head_valid : assert (queue_head_valid[queue] == (shadow_frames[queue] != '0));
       end
     end
   end

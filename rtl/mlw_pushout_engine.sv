@@ -64,8 +64,9 @@ module mlw_pushout_engine
   assign pushout_issue = pushout_valid && pushout_ready;
 
   // ESTIMATE AT ISSUE
-  // A head that is not valid is being refreshed after a removal, so a full frame is assumed
-  // until the response gives the real size.
+  // The queue manager shows a refreshed head in the cycle after a removal, so a valid head is the
+  // frame the pushout port will remove. A head that is not valid belongs to an emptied queue, whose
+  // pushout is cancelled, and a full frame is assumed until the response withdraws it.
   always_comb begin
     if (!queue_head_valid[request_queue_q]) begin
       estimate = frame_cells_t'(MAX_FRAME_CELLS);

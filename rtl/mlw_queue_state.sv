@@ -95,6 +95,8 @@ module mlw_queue_state
   entry_desc_t pushout_read_data;
 
   // HEAD REFRESH
+  entry_desc_t [NUM_QUEUES-1:0] head_q;
+  logic [NUM_QUEUES-1:0] head_valid_q;
   logic dequeue_refresh_valid;
   queue_index_t dequeue_refresh_queue;
   logic pushout_refresh_valid;
@@ -131,24 +133,8 @@ module mlw_queue_state
   count_t pushout_length_next;
 
   // HEAD SEEN BY EACH PORT
-  // A queue removed from in the previous cycle has its new head on the entry RAM output.
-  always_comb begin
-    dequeue_head = queue_head[dequeue_index];
-    if (dequeue_refresh_valid && dequeue_refresh_queue == dequeue_index) begin
-      dequeue_head = dequeue_read_data;
-    end else if (pushout_refresh_valid && pushout_refresh_queue == dequeue_index) begin
-      dequeue_head = pushout_read_data;
-    end
-  end
-
-  always_comb begin
-    pushout_head = queue_head[pushout_index];
-    if (dequeue_refresh_valid && dequeue_refresh_queue == pushout_index) begin
-      pushout_head = dequeue_read_data;
-    end else if (pushout_refresh_valid && pushout_refresh_queue == pushout_index) begin
-      pushout_head = pushout_read_data;
-    end
-  end
+  assign dequeue_head = queue_head[dequeue_index];
+  assign pushout_head = queue_head[pushout_index];
 
   assign dequeue_frames = queue_frames[dequeue_index];
   assign pushout_frames = queue_frames[pushout_index];
@@ -239,7 +225,12 @@ module mlw_queue_state
     for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
       appended[queue] = replicator_queue_append_valid && (append_index == queue_index_t'(queue));
       dequeued[queue] = dequeue_done && (dequeue_index == queue_index_t'(queue));
-      pushed[queue] = pushout_done && (pushout_index == queue_index_t'(queue));
+      pushed[queue]   = pushout_done && (pushout_index == queue_index_t'(queue));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
       refreshed_by_dequeue[queue] = dequeue_refresh_valid
           && (dequeue_refresh_queue == queue_index_t'(queue));
       refreshed_by_pushout[queue] = pushout_refresh_valid
@@ -303,15 +294,15 @@ module mlw_queue_state
   // HEAD
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head <= '0;
+      head_q <= '0;
     end else begin
       for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
         if (appended[queue] && append_empty) begin
-          queue_head[queue] <= append_desc;
+          head_q[queue] <= append_desc;
         end else if (refreshed_by_dequeue[queue]) begin
-          queue_head[queue] <= dequeue_read_data;
+          head_q[queue] <= dequeue_read_data;
         end else if (refreshed_by_pushout[queue]) begin
-          queue_head[queue] <= pushout_read_data;
+          head_q[queue] <= pushout_read_data;
         end
       end
     end
@@ -319,19 +310,34 @@ module mlw_queue_state
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head_valid <= '0;
+      head_valid_q <= '0;
     end else begin
       for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (appended[queue] && append_empty) begin
-          queue_head_valid[queue] <= 1'b1;
-        end else if (dequeued[queue] || pushed[queue]) begin
-          queue_head_valid[queue] <= 1'b0;
-        end else if (refreshed_by_dequeue[queue] || refreshed_by_pushout[queue]) begin
-          queue_head_valid[queue] <= 1'b1;
+        if (appended[queue]) begin
+          head_valid_q[queue] <= 1'b1;
+        end else if ((dequeued[queue] || pushed[queue]) && (queue_frames[queue] == count_t'(1))) begin
+          head_valid_q[queue] <= 1'b0;
         end
       end
     end
   end
+
+  // HEAD OUTPUT
+  // A queue that lost its head in the previous cycle shows its new head straight from the entry
+  // RAM read data, so back-to-back pushouts see the real head and run at one per cycle. The read
+  // data thus starts paths into the admission keys and the egress choice.
+  always_comb begin
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_head[queue] = head_q[queue];
+      if (refreshed_by_dequeue[queue]) begin
+        queue_head[queue] = dequeue_read_data;
+      end else if (refreshed_by_pushout[queue]) begin
+        queue_head[queue] = pushout_read_data;
+      end
+    end
+  end
+
+  assign queue_head_valid = head_valid_q;
 
   // REMOVED COPIES
   assign state_pool_dequeue_valid = dequeue_done;

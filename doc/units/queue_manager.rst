@@ -18,16 +18,22 @@ Every queue has these flops. DRR, the victim check and the port checks read noth
 ===================== ================ =========================================================
 flop                  type             meaning
 ===================== ================ =========================================================
-``queue_head``        ``entry_desc_t`` head entry and its frame description
-``queue_head_valid``  1 bit            the head flops hold the current head
+``head_q``            ``entry_desc_t`` head entry and its frame description
+``head_valid_q``      1 bit            the queue holds at least one copy
 ``queue_tail``        ``entry_id_t``   last entry, the one whose RAM word the next append writes
 ``queue_frames``      ``count_t``      copies in the list
 ``queue_length``      ``count_t``      sum of the copies' cells
 ===================== ================ =========================================================
 
-``queue_head_valid`` is low while the queue is empty, and for one cycle after a removal that
-leaves the queue non-empty, while the new head is read from the entry RAM. Back-to-back removals
-from one queue keep it low until the cycle after the last of them.
+The outputs ``queue_head`` and ``queue_head_valid`` always show the current head. In the cycle
+after a removal that leaves the queue non-empty, the new head is still on the read data of the
+entry RAM, and ``queue_head`` takes it from there while ``head_q`` loads it. ``queue_head_valid``
+is therefore high exactly when the queue holds a copy, including during back-to-back removals.
+
+Note that this puts the entry RAM read data at the start of combinational paths into the admission
+keys, the pushout estimate and the egress choice. We accept this because a head that is not valid
+for a cycle holds the pushout trigger off and halves the rate of back-to-back pushouts of small
+frames. These paths have not been timed yet.
 
 Entry RAM words
 ---------------
@@ -58,13 +64,12 @@ Every presented request gets a response in the next cycle, a pushout presented w
 included (it is cancelled). The response carries the queue and, when done, the removed copy's
 ``frame_desc_t``.
 
-The head used by a request comes from the head flops, or from the entry RAM when the queue lost
-its head in the previous cycle. Two registered tags, one per removal port, name the queue whose
-new head is on the read data of copy D or copy P. The tag is set only when the removal left the
-queue non-empty, so the read data is always a written word. This forward covers dequeue after
-pushout, pushout after dequeue and pushouts in consecutive cycles on one queue, and it also gives
-the read address of the next removal. A real egress port presents a dequeue only for a valid head,
-so its dequeues on one queue are two cycles apart, while pushouts can follow every cycle.
+The head used by a request is ``queue_head``, which comes from the head flops, or from the entry
+RAM when the queue lost its head in the previous cycle. Two registered tags, one per removal port,
+name the queue whose new head is on the read data of copy D or copy P. The tag is set only when the
+removal left the queue non-empty, so the read data is always a written word. This forward covers
+dequeue after pushout, pushout after dequeue and removals in consecutive cycles on one queue, and
+it also gives the read address of the next removal.
 
 Frames and length are updated per port rather than per queue: one adder for the append queue
 (including a removal on the same queue), one for the dequeue queue and one for the pushout queue.

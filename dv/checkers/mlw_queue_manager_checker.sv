@@ -152,13 +152,17 @@ module mlw_queue_manager_checker
               shadow_length[queue],
               queue_length[queue]
           );
+        assert (queue_head_valid[queue] == (shadow_list[queue].size() != 0))
+        else
+          $error(
+              "queue %0d holds %0d copies, head valid %b",
+              queue,
+              shadow_list[queue].size(),
+              queue_head_valid[queue]
+          );
         if (queue_head_valid[queue]) begin
           assert (shadow_list[queue].size() != 0 && queue_head[queue] == shadow_list[queue][0])
           else $error("queue %0d head does not match its list", queue);
-        end
-        if (shadow_list[queue].size() == 0) begin
-          assert (!queue_head_valid[queue])
-          else $error("queue %0d is empty with a valid head", queue);
         end
       end
       assert (int'(queue_free_entries) == NUM_CELLS - shadow_copies)

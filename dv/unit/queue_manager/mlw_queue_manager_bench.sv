@@ -425,7 +425,8 @@ module mlw_queue_manager_bench
         if (queue_head_valid[queue] !== 1'b0)
           fail($sformatf("empty queue %0d has a valid head", queue));
       end else if (queue_head_valid[queue] !== 1'b1) begin
-        if (!removed_last[queue]) fail($sformatf("queue %0d head not valid", queue));
+        fail($sformatf(
+             "queue %0d holds %0d copies and its head is not valid", queue, lists[queue].size()));
       end else begin
         int entry;
         entry = int'(queue_head[queue].entry);
