@@ -173,7 +173,7 @@ key[q]          ``len[q] - reserve[q]`` when q is not a protected-class queue, h
 Max             the queue that victim selection names (MAX_QUEUE)
 H               the cell headroom: 32 cells, or NUM_CELLS / 4 where that is smaller (8 in the
                 small build)
-H_e             the entry headroom: 2 x NUM_PORTS entries
+H_e             the entry headroom: NUM_PORTS x NUM_PORTS entries
 =============== ================================================================================
 
 Entries are a second pool. Free entries are those in no queue and promised to no accepted copy.
@@ -215,14 +215,47 @@ cells, where room is ``reserve - used`` less the rest of a maximum frame for eac
 flight that is charged to the same queue. Exemption is decided at the first cell, in either mode.
 For a frame in flight that is not exempt, the rest of a maximum frame is 32 less the cells it has
 written plus the cells it has charged to a reserve, because those charged cells can no longer come
-from the reserve once it is used up. So no admitted frame is cut in tail-drop mode while the
-reserves stay unchanged. Raising a reserve takes cells that frames in flight were counting on and
-can cut them. In the small build a maximum frame is the whole buffer, so tail-drop mode admits only
-exempt frames there.
+from the reserve once it is used up. So no admitted frame is cut in tail-drop mode, and this holds
+across RESERVE writes as described below. In the small build a maximum frame is the whole buffer, so
+tail-drop mode admits only exempt frames there.
 
 Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
 takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank
 that the reader is not using. The port's staging cells and tready absorb the wait.
+
+RESERVE writes
+~~~~~~~~~~~~~~
+
+A RESERVE write changes the register at the edge that completes the APB transfer. From the next
+cycle on, held, shared free, the charging of cells and the exemption of new frames use the new
+value. HELD_CELLS, HELD_ENTRIES and the entry checks of first cells use it from the third cycle
+after the write. In pushout mode nothing else applies, and a frame in flight can be cut by the
+shortage of shared free that a raise causes, as by any other shortage.
+
+In tail-drop mode a write does not change what the frames already admitted can use. The frames in
+flight at a write are those whose first cell was written in or before the cycle of the write and
+whose frame had not ended by the end of that cycle. A frame ends when its last cell is written or
+when it is dropped. A write in tail-drop mode sets two amounts:
+
+* the raise, which is the increase of held caused by the write (zero when held does not rise). A
+  cell after the first that is not charged is written while free is above held less the raise, in
+  place of shared free above zero. The cells that a raise moves into held therefore stay available
+  to the frames in flight. First cells never see the raise.
+* the shortfall, which is the reserve owed to exempt frames in flight on the written queue q that
+  the new value no longer covers, ``max(0, owed[q] - max(0, reserve[q] - used[q]))`` with the new
+  reserve and with owed and used as they are after the cycle of the write. Here owed[q] is the
+  rest of a maximum frame (32 less its written cells) of every exempt frame in flight charged to q.
+  A first cell that takes the tail-drop check needs shared free to cover the shortfall as well.
+
+The raises and shortfalls of several writes add up. They all return to zero in the cycle after
+every frame in flight at any of those writes has ended, and they are zero after reset. A write in
+pushout mode sets neither amount and does not extend the time they are kept.
+
+For example, in V16 in tail-drop mode, free is 10 above held and port 3 has a frame in flight that
+is not exempt and has 10 cells still to come. Raising RESERVE[5] from 0 to 20 while used[5] is 0
+sets a raise of 20, and free falls to 10 below held. Port 3 still writes its 10 cells, because free
+stays above held less the raise. Every first cell that takes the tail-drop check is refused, and
+after port 3's frame has ended the raise is zero again.
 
 Pushout
 ~~~~~~~
@@ -279,7 +312,7 @@ Where requests meet
    * - A statistics event and a write of its counter in one cycle
      - The counter reads as the events of that cycle only.
    * - RESERVE write while len or used changes
-     - Both take effect. HELD_CELLS and the admission decisions reflect the new reserve from the third cycle after the write.
+     - Both take effect. The decisions on cells use the new reserve from the next cycle, and HELD_CELLS, HELD_ENTRIES and the entry checks from the third cycle after the write. In tail-drop mode the frames in flight keep what they were admitted with (see RESERVE writes).
    * - CONTROL write clearing the pushout enable
      - No pushout is issued from the next cycle on, and cells still deciding see the new value.
    * - Several ports with a ready cell
