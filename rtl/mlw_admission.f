@@ -1,4 +1,3 @@
-rtl/mlw_held_sum.sv
 rtl/mlw_max_select.sv
 rtl/mlw_max_tree.sv
 rtl/mlw_max_tracker.sv

@@ -4,9 +4,7 @@ module mlw_admission
 #(
     parameter int unsigned NUM_PORTS = 16,
     parameter int unsigned NUM_CLASSES = 8,
-    // verilator lint_off UNUSEDPARAM
-    parameter int unsigned NUM_CELLS = 4096,  // pool sizes arrive as counts from their owners
-    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned NUM_CELLS = 4096,
     parameter bit EXACT_VICTIM = 1'b0,
     localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES
 ) (
@@ -38,6 +36,9 @@ module mlw_admission
     input logic replicator_admission_release_protected,
     input logic queue_admission_free_valid,
     input frame_record_t queue_admission_free_record,
+    input logic queue_egress_response_valid,
+    input logic queue_egress_response_done,
+    input queue_id_t queue_egress_response_queue,
 
     // PUSHOUT
     input logic queue_admission_pushout_ready,
@@ -51,6 +52,9 @@ module mlw_admission
     // CONFIGURATION
     input count_t [NUM_CLASSES-1:0] csr_class_limit,
     input count_t [NUM_QUEUES-1:0] csr_reserve,
+    input logic csr_admission_reserve_valid,
+    input queue_id_t csr_admission_reserve_queue,
+    input count_t csr_admission_reserve_value,
     input logic csr_pushout_enable,
 
     // STATUS AND STATISTICS
@@ -73,10 +77,11 @@ module mlw_admission
   localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1;
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
-  localparam int unsigned RETURN_W = FRAME_CELLS_W + 1;
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
-  localparam int unsigned HEADROOM_ENTRIES = 2 * NUM_PORTS;  // copies promised in two slots
+  localparam int unsigned HEADROOM_ENTRIES = NUM_PORTS * NUM_PORTS;  // a broadcast first cell per port
   localparam int unsigned REMOVALS_PER_CYCLE = 2;  // dequeue port and pushout port
+  localparam int unsigned RESERVE_RESET = NUM_CELLS / (8 * NUM_PORTS);  // protected-class RESERVE
+  localparam int unsigned HELD_RESET = NUM_PORTS * RESERVE_RESET;
   localparam int unsigned FIFO_PROTECTED = 1;
   localparam int unsigned FIFO_OTHER = 0;
 
@@ -88,6 +93,8 @@ module mlw_admission
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [NEED_W-1:0] need_t;
   typedef logic [OWED_W-1:0] owed_t;
+  typedef logic [HELD_W-1:0] held_t;
+  typedef logic [COUNT_W:0] amount_t;
 
   // Frame in flight on one ingress port
   typedef struct packed {
@@ -105,6 +112,10 @@ module mlw_admission
     return queue_index_t'(port * NUM_CLASSES) + queue_index_t'(class_index);
   endfunction
 
+  function automatic port_index_t port_of(queue_index_t queue);
+    return port_index_t'(queue >> CLASS_INDEX_W);
+  endfunction
+
   function automatic rank_t ones(logic [NUM_PORTS-1:0] mask);
     rank_t total;
     total = '0;
@@ -112,6 +123,19 @@ module mlw_admission
       total = total + rank_t'(mask[port]);
     end
     return total;
+  endfunction
+
+  // Reserve not yet consumed, never below zero
+  function automatic held_t unused_reserve(count_t reserve, amount_t consumed);
+    amount_t unused;
+    unused = {1'b0, reserve} - consumed;
+    return ({1'b0, reserve} > consumed) ? held_t'(unused) : '0;
+  endfunction
+
+  function automatic held_t add_saturated(held_t total, held_t amount);
+    logic [HELD_W:0] sum;
+    sum = {1'b0, total} + {1'b0, amount};
+    return sum[HELD_W] ? '1 : sum[HELD_W-1:0];
   endfunction
 
   // STATE
@@ -123,13 +147,27 @@ module mlw_admission
   slot_count_t [1:0] fifo_slots_q;
   need_t shared_rest_q;
   owed_t [NUM_QUEUES-1:0] reserved_rest_q;
-  logic [RETURN_W-1:0] cells_returned_d1_q;
-  logic [RETURN_W-1:0] cells_returned_d2_q;
-  logic cell_charged_d1_q;
-  logic cell_charged_d2_q;
-  logic [1:0] held_ready_q;
+  held_t held_cells_q;
+  held_t held_cells_d1_q;
+  held_t held_cells_d2_q;
+  held_t held_entries_q;
+  held_t held_entries_d1_q;
+  rank_t entries_taken_d1_q;
+  rank_t entries_given_d1_q;
   rank_t entries_returned_d1_q;
   rank_t entries_returned_d2_q;
+  logic [NUM_PORTS-1:0] guard_q;
+  held_t raise_q;
+  held_t shortfall_q;
+
+  // RESERVE WRITE, ONE CYCLE LATER
+  logic write_valid_d1_q;
+  logic tail_write_d1_q;
+  queue_index_t write_queue_d1_q;
+  count_t write_old_d1_q;
+  count_t write_value_d1_q;
+  amount_t write_used_d1_q;
+  owed_t write_owed_d1_q;
 
   // KEYS
   count_t [NUM_QUEUES-1:0] queue_key;
@@ -137,31 +175,36 @@ module mlw_admission
   count_t max_key;
   logic max_key_positive;
 
+  // SLOT COLUMN
+  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] length_by_port;
+  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] frames_by_port;
+  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] reserve_by_port;
+  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pending_by_port;
+  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] used_by_port;
+  pending_frames_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pending_frames_by_port;
+  owed_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_by_port;
+  count_t [NUM_PORTS-1:0] column_used;
+  count_t [NUM_PORTS-1:0] column_reserve;
+
   // POOLS
-  logic [HELD_W-1:0] held_cells_pipe;
-  logic [HELD_W-1:0] held_entries_pipe;
-  logic [HELD_W-1:0] held_cells_gross;
-  logic [HELD_W-1:0] held_cells_charged;
-  logic [HELD_W-1:0] held_cells_bound;
-  logic [HELD_W-1:0] held_entries_bound;
-  count_t [NUM_QUEUES-1:0] entries_consumed;
   count_t free_entries;
   count_t shared_free;
   count_t shared_entries;
-  logic held_ready;
-  count_t slot_shared_free;
-  count_t slot_shared_entries;
-  logic [NUM_QUEUES-1:0] reserve_open;
-  logic [NUM_QUEUES-1:0] reserve_room;
+  logic [HELD_W-1:0] held_entries_bound;
+  logic raised_room;
+  logic reserves_backed;
+  logic free_any;
 
   // SLOT
   slot_cell_t slot_cell;
   port_index_t slot_port;
   class_index_t cell_class;
   frame_state_t slot_frame;
+  port_index_t charge_port;
   logic [NUM_PORTS-1:0] requested;
   logic [NUM_PORTS-1:0] at_limit;
   logic [NUM_PORTS-1:0] entry_reserved;
+  logic [NUM_PORTS-1:0] entry_within;
   logic [NUM_PORTS-1:0] copy_open;
   logic [NUM_PORTS-1:0] copy_room;
   logic [NUM_PORTS-1:0] candidate;
@@ -172,8 +215,8 @@ module mlw_admission
   logic in_reserve_first;
   queue_index_t charge_first;
   logic exempt_first;
+  held_t tail_need;
   logic tail_room;
-  logic free_any;
   logic decide_write;
   logic charge_now;
   logic [NUM_PORTS-1:0] frame_copies;
@@ -189,19 +232,28 @@ module mlw_admission
   logic first_written;
   queue_index_t append_queue;
   queue_index_t free_queue;
-  logic [RETURN_W-1:0] cells_returned;
-  rank_t entries_returned;
+  frame_cells_t cells_freed;
   logic cell_charged;
   frame_cells_t rest_before;
   frame_cells_t rest_after;
   logic rest_after_valid;
+  logic owed_leaving;
+  logic owed_entering;
+  logic reserve_write;
+  logic tail_write;
+  queue_index_t write_queue;
 
   assign slot_cell = ingress_admission_cell_s1;
   assign slot_port = slot_cell.port[PORT_INDEX_W-1:0];
   assign cell_class = slot_cell.class_id[CLASS_INDEX_W-1:0];
   assign slot_frame = frame_q[slot_port];
+  assign charge_port = port_of(slot_frame.charge_queue);
   assign append_queue = replicator_queue_append_queue[QUEUE_INDEX_W-1:0];
   assign free_queue = queue_admission_free_record.charge.target[QUEUE_INDEX_W-1:0];
+  assign cells_freed = queue_admission_free_valid ? queue_admission_free_record.charge.cells : '0;
+  assign reserve_write = csr_admission_reserve_valid;
+  assign tail_write = reserve_write && !csr_pushout_enable;
+  assign write_queue = csr_admission_reserve_queue[QUEUE_INDEX_W-1:0];
 
   // QUEUE KEYS
   // key = len - reserve when the head frame can leave without taking the queue below its reserve.
@@ -257,82 +309,173 @@ module mlw_admission
   assign max_key = queue_key[max_queue];
   assign max_key_positive = (max_key != '0);
 
-  // HELD CELLS AND ENTRIES
+  // SLOT COLUMN
+  // The slot reads the queues of the cell's class on every port. A later cell carries the class of
+  // its frame, so the column also holds the charge queue of the frame in flight.
+  assign length_by_port = queue_length;
+  assign frames_by_port = queue_frames;
+  assign reserve_by_port = csr_reserve;
+  assign pending_by_port = pending_q;
+  assign used_by_port = used_q;
+  assign pending_frames_by_port = pending_frames_q;
+  assign owed_by_port = reserved_rest_q;
+
   always_comb begin
-    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      entries_consumed[queue] = queue_frames[queue] + count_t'(pending_frames_q[queue]);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      logic [COUNT_W:0] occupancy;
+      amount_t consumed;
+      logic [COUNT_W+1:0] room_needed;
+      count_t owed;
+      count_t reserve;
+      reserve = reserve_by_port[port][cell_class];
+      owed = count_t'(owed_by_port[port][cell_class]);
+      column_used[port] = used_by_port[port][cell_class];
+      column_reserve[port] = reserve;
+      occupancy = {1'b0, length_by_port[port][cell_class]} +
+          {1'b0, pending_by_port[port][cell_class]};
+      consumed = {1'b0, frames_by_port[port][cell_class]} +
+          amount_t'(pending_frames_by_port[port][cell_class]);
+      room_needed = (COUNT_W + 2)'(column_used[port]) + (COUNT_W + 2)'(owed) +
+          (COUNT_W + 2)'(MAX_FRAME_CELLS);
+      requested[port] = slot_cell.destinations[port];
+      at_limit[port] = occupancy >= {1'b0, csr_class_limit[cell_class]};
+      entry_reserved[port] = consumed < {1'b0, reserve};
+      entry_within[port] = consumed <= {1'b0, reserve};
+      copy_open[port] = column_used[port] < reserve;
+      copy_room[port] = room_needed <= (COUNT_W + 2)'(reserve);
     end
   end
 
-  mlw_held_sum #(
-      .NUM_QUEUES(NUM_QUEUES)
-  ) u_held_cells (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .reserve (csr_reserve),
-      .consumed(used_q),
-      .held_sum(held_cells_pipe)
-  );
+  // HELD CELLS
+  // A running total of max(0, reserve - used) over the queues. The events of a cycle are applied
+  // in the order free record, RESERVE write, slot, so only the slot terms wait for the decision.
+  count_t free_used;
+  count_t free_reserve;
+  held_t free_delta;
+  count_t write_used;
+  count_t write_reserve;
+  amount_t write_used_mid;
+  held_t write_unused_old;
+  held_t write_unused_new;
+  held_t write_delta;
+  held_t raise_add;
+  amount_t release_used;
+  count_t release_reserve;
+  held_t release_delta;
+  logic charge_lands;
+  held_t held_cells_next;
 
-  mlw_held_sum #(
-      .NUM_QUEUES(NUM_QUEUES)
-  ) u_held_entries (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .reserve (csr_reserve),
-      .consumed(entries_consumed),
-      .held_sum(held_entries_pipe)
-  );
+  assign free_used = used_q[free_queue];
+  assign free_reserve = csr_reserve[free_queue];
+  assign free_delta = unused_reserve(free_reserve, {1'b0, free_used} - amount_t'(cells_freed)) -
+      unused_reserve(free_reserve, {1'b0, free_used});
 
-  // The sums lag used and pending frames by two cycles. Reserve given back in those two cycles
-  // is added on top, so the decisions never see held below its true value. Cells charged in
-  // those cycles are taken off, because a frame in flight must not be cut by a shared free that
-  // only looks smaller. The floor at zero matters only after a RESERVE write.
-  assign held_cells_gross = held_cells_pipe + HELD_W'(cells_returned_d1_q) +
-      HELD_W'(cells_returned_d2_q);
-  assign held_cells_charged = HELD_W'(cell_charged_d1_q) + HELD_W'(cell_charged_d2_q);
-  assign held_cells_bound = (held_cells_gross > held_cells_charged) ?
-      held_cells_gross - held_cells_charged : '0;
-  assign held_entries_bound = held_entries_pipe + HELD_W'(entries_returned_d1_q) +
+  assign write_used = used_q[write_queue];
+  assign write_reserve = csr_reserve[write_queue];
+  assign write_used_mid = {1'b0, write_used} -
+      ((free_queue == write_queue) ? amount_t'(cells_freed) : '0);
+  assign write_unused_old = unused_reserve(write_reserve, write_used_mid);
+  assign write_unused_new = unused_reserve(csr_admission_reserve_value, write_used_mid);
+  assign write_delta = reserve_write ? write_unused_new - write_unused_old : '0;
+  assign raise_add = (write_unused_new > write_unused_old) ? write_unused_new - write_unused_old :
+      '0;
+
+  assign release_used = {1'b0, column_used[charge_port]} -
+      ((free_queue == slot_frame.charge_queue) ? amount_t'(cells_freed) : '0);
+  assign release_reserve = (reserve_write && write_queue == slot_frame.charge_queue) ?
+      csr_admission_reserve_value : column_reserve[charge_port];
+  assign release_delta = unused_reserve(release_reserve,
+                                        release_used - amount_t'(slot_frame.charged)) -
+      unused_reserve(release_reserve, release_used);
+
+  // A cell is charged only below the reserve, so it lowers held by one, unless a RESERVE write
+  // to the same queue in this cycle leaves it at or above the new reserve.
+  assign charge_lands = !(reserve_write && write_queue == frame_charge_queue) ||
+      (write_used_mid < {1'b0, csr_admission_reserve_value});
+
+  assign held_cells_next = held_cells_q + free_delta + write_delta +
+      (frame_released ? release_delta : '0) - held_t'(cell_charged && charge_lands);
+
+  // HELD ENTRIES
+  // A running total of max(0, reserve - frames - pending frames), one cycle behind, because
+  // removals are seen in their response, after the queue state has changed. The copies of the
+  // slot are applied first, then the removals, then the RESERVE write.
+  queue_index_t dequeue_queue;
+  queue_index_t pushout_queue_done;
+  amount_t dequeue_consumed;
+  amount_t pushout_consumed;
+  amount_t write_consumed;
+  count_t dequeue_reserve;
+  count_t pushout_reserve;
+  logic dequeue_given;
+  logic pushout_given;
+  held_t entries_write_delta;
+  held_t held_entries_next;
+
+  assign dequeue_queue = queue_egress_response_queue[QUEUE_INDEX_W-1:0];
+  assign pushout_queue_done = queue_admission_response_queue[QUEUE_INDEX_W-1:0];
+  assign dequeue_consumed = {1'b0, queue_frames[dequeue_queue]} +
+      amount_t'(pending_frames_q[dequeue_queue]);
+  assign pushout_consumed = {1'b0, queue_frames[pushout_queue_done]} +
+      amount_t'(pending_frames_q[pushout_queue_done]);
+  assign write_consumed = {1'b0, queue_frames[write_queue_d1_q]} +
+      amount_t'(pending_frames_q[write_queue_d1_q]);
+  assign dequeue_reserve = (write_valid_d1_q && write_queue_d1_q == dequeue_queue) ?
+      write_old_d1_q : csr_reserve[dequeue_queue];
+  assign pushout_reserve = (write_valid_d1_q && write_queue_d1_q == pushout_queue_done) ?
+      write_old_d1_q : csr_reserve[pushout_queue_done];
+  assign dequeue_given = queue_egress_response_valid && queue_egress_response_done &&
+      (dequeue_consumed < {1'b0, dequeue_reserve});
+  assign pushout_given = queue_admission_response_valid && queue_admission_response_done &&
+      (pushout_consumed < {1'b0, pushout_reserve});
+  assign entries_write_delta = write_valid_d1_q ?
+      unused_reserve(write_value_d1_q, write_consumed) -
+      unused_reserve(write_old_d1_q, write_consumed) : '0;
+
+  assign held_entries_next = held_entries_q + entries_write_delta + held_t'(dequeue_given) +
+      held_t'(pushout_given) + held_t'(entries_given_d1_q) - held_t'(entries_taken_d1_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_cells_q <= held_t'(HELD_RESET);
+      held_cells_d1_q <= held_t'(HELD_RESET);
+      held_cells_d2_q <= held_t'(HELD_RESET);
+      held_entries_q <= held_t'(HELD_RESET);
+      held_entries_d1_q <= held_t'(HELD_RESET);
+      entries_taken_d1_q <= '0;
+      entries_given_d1_q <= '0;
+      entries_returned_d1_q <= '0;
+      entries_returned_d2_q <= '0;
+    end else begin
+      held_cells_q <= held_cells_next;
+      held_cells_d1_q <= held_cells_q;
+      held_cells_d2_q <= held_cells_d1_q;
+      held_entries_q <= held_entries_next;
+      held_entries_d1_q <= held_entries_q;
+      entries_taken_d1_q <= first_written ? ones(accepted & entry_reserved) : '0;
+      entries_given_d1_q <= frame_released ? ones(slot_frame.copies & entry_within) : '0;
+      entries_returned_d1_q <= frame_released ? ones(slot_frame.copies) : '0;
+      entries_returned_d2_q <= entries_returned_d1_q;
+    end
+  end
+
+  // POOLS
+  // Cells are exact. Entries are two cycles late, so the bound adds the copies dropped in those
+  // two cycles and four entries for the removals of those cycles.
+  assign held_entries_bound = held_entries_d1_q + HELD_W'(entries_returned_d1_q) +
       HELD_W'(entries_returned_d2_q) + HELD_W'(2 * REMOVALS_PER_CYCLE);
 
   assign free_entries = (queue_free_entries > total_pending_frames_q) ?
       queue_free_entries - total_pending_frames_q : '0;
-  assign shared_free = (HELD_W'(buffer_free_cells) > held_cells_bound) ?
-      count_t'(HELD_W'(buffer_free_cells) - held_cells_bound) : '0;
+  assign shared_free = (HELD_W'(buffer_free_cells) > held_cells_q) ?
+      count_t'(HELD_W'(buffer_free_cells) - held_cells_q) : '0;
   assign shared_entries = (HELD_W'(free_entries) > held_entries_bound) ?
       count_t'(HELD_W'(free_entries) - held_entries_bound) : '0;
   assign free_any = (buffer_free_cells != '0);
-
-  // The held sums read zero until their pipeline has filled, so the slot sees no shared cells
-  // or entries in the first two cycles after reset.
-  assign held_ready = held_ready_q[1];
-  assign slot_shared_free = held_ready ? shared_free : '0;
-  assign slot_shared_entries = held_ready ? shared_entries : '0;
-
-  always_comb begin
-    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      reserve_open[queue] = used_q[queue] < csr_reserve[queue];
-      reserve_room[queue] = ({1'b0, used_q[queue]} + (COUNT_W + 1)'(reserved_rest_q[queue]) +
-          (COUNT_W + 1)'(MAX_FRAME_CELLS)) <= {1'b0, csr_reserve[queue]};
-    end
-  end
+  assign raised_room = ({1'b0, HELD_W'(buffer_free_cells)} + {1'b0, raise_q}) >
+      {1'b0, held_cells_q};
 
   // FIRST CELL: COPIES
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      queue_index_t queue;
-      logic [COUNT_W:0] occupancy;
-      queue = queue_of(port, cell_class);
-      occupancy = {1'b0, queue_length[queue]} + {1'b0, pending_q[queue]};
-      requested[port] = slot_cell.destinations[port];
-      at_limit[port] = occupancy >= {1'b0, csr_class_limit[cell_class]};
-      entry_reserved[port] = entries_consumed[queue] < csr_reserve[queue];
-      copy_open[port] = reserve_open[queue];
-      copy_room[port] = reserve_room[queue];
-    end
-  end
-
   assign fifo_room = (cell_class == class_index_t'(PROTECTED_CLASS)) ?
       (fifo_slots_q[FIFO_PROTECTED] < slot_count_t'(REPLICATOR_DEPTH)) :
       (fifo_slots_q[FIFO_OTHER] < slot_count_t'(REPLICATOR_DEPTH));
@@ -352,7 +495,7 @@ module mlw_admission
         rank_outside = rank_outside + rank_t'(outside[lower]);
       end
       accepted[port] = candidate[port] && (count_t'(rank_all) < free_entries) &&
-          (entry_reserved[port] || (count_t'(rank_outside) < slot_shared_entries));
+          (entry_reserved[port] || (count_t'(rank_outside) < shared_entries));
     end
   end
 
@@ -372,14 +515,27 @@ module mlw_admission
         charge_first = queue_of(port, cell_class);
       end
     end
-    exempt_first = in_reserve_first && room;
+    exempt_first = in_reserve_first && room && reserves_backed;
   end
 
   // TAIL-DROP ROOM
   // The rests of the frames in flight are kept as running totals, so no sum over ports is
   // formed in the slot cycle.
-  assign tail_room = ({1'b0, slot_shared_free}) >= (COUNT_W + 1)'(MAX_FRAME_CELLS) +
-      (COUNT_W + 1)'(shared_rest_q);
+  held_t shortfall_add;
+  held_t shortfall_now;
+  held_t write_unused_d1;
+
+  assign write_unused_d1 = unused_reserve(write_value_d1_q, write_used_d1_q);
+  assign shortfall_add = (tail_write_d1_q && HELD_W'(write_owed_d1_q) > write_unused_d1) ?
+      HELD_W'(write_owed_d1_q) - write_unused_d1 : '0;
+  assign shortfall_now = add_saturated(shortfall_q, shortfall_add);
+  assign tail_need = add_saturated(shortfall_now, HELD_W'(MAX_FRAME_CELLS) + HELD_W'(shared_rest_q));
+  assign tail_room = HELD_W'(shared_free) >= tail_need;
+
+  // A raise at a full buffer can leave free below held. No frame is exempt until free covers
+  // held again, because its room would not be backed by free cells.
+  assign reserves_backed = {1'b0, HELD_W'(buffer_free_cells)} >=
+      {1'b0, held_cells_q} + {1'b0, shortfall_now};
 
   // WRITE OR DROP
   always_comb begin
@@ -396,15 +552,15 @@ module mlw_admission
       end else if (!csr_pushout_enable) begin
         decide_write = tail_room;
         charge_now   = tail_room && in_reserve_first;
-      end else if (slot_shared_free != '0) begin
-        decide_write = (slot_shared_free > count_t'(HEADROOM_CELLS)) || max_key_positive;
+      end else if (shared_free != '0) begin
+        decide_write = (shared_free > count_t'(HEADROOM_CELLS)) || max_key_positive;
       end
     end else if (slot_frame.active) begin
-      if (slot_frame.in_reserve && reserve_open[slot_frame.charge_queue] && free_any) begin
+      if (slot_frame.in_reserve && copy_open[charge_port] && free_any) begin
         decide_write = 1'b1;
         charge_now   = 1'b1;
       end else begin
-        decide_write = (slot_shared_free != '0);
+        decide_write = raised_room;
       end
     end
   end
@@ -447,9 +603,6 @@ module mlw_admission
   assign first_written = cell_written && slot_cell.first;
   assign frame_released = ingress_admission_valid_s1 && ingress_admission_fire_s1 &&
       !decide_write && slot_frame.active;
-  assign cells_returned = (frame_released ? RETURN_W'(slot_frame.charged) : '0) +
-      (queue_admission_free_valid ? RETURN_W'(queue_admission_free_record.charge.cells) : '0);
-  assign entries_returned = frame_released ? ones(slot_frame.copies) : '0;
   assign cell_charged = cell_written && charge_now;
 
   // REST OF A MAXIMUM FRAME
@@ -465,8 +618,12 @@ module mlw_admission
   assign rest_before = rest_of(slot_frame.exempt, slot_frame.written, slot_frame.charged);
   assign rest_after = rest_of(frame_exempt, frame_written, frame_charged);
   assign rest_after_valid = cell_written && !slot_cell.last;
+  assign owed_leaving = (cell_written || frame_released) && slot_frame.active && slot_frame.exempt;
+  assign owed_entering = rest_after_valid && frame_exempt;
 
   // FRAME IN FLIGHT PER PORT
+  logic [NUM_PORTS-1:0] in_flight_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_q <= '0;
@@ -489,6 +646,15 @@ module mlw_admission
       end
     end else if (frame_released) begin
       frame_q[slot_port].active <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      in_flight_next[port] = frame_q[port].active;
+    end
+    if (cell_written || frame_released) begin
+      in_flight_next[slot_port] = cell_written && !slot_cell.last;
     end
   end
 
@@ -552,18 +718,71 @@ module mlw_admission
     logic owed_before;
     logic owed_after;
 
-    assign owed_before = slot_frame.active && slot_frame.exempt &&
-        (slot_frame.charge_queue == queue_index_t'(queue));
-    assign owed_after = rest_after_valid && frame_exempt &&
-        (frame_charge_queue == queue_index_t'(queue));
+    assign owed_before = owed_leaving && (slot_frame.charge_queue == queue_index_t'(queue));
+    assign owed_after = owed_entering && (frame_charge_queue == queue_index_t'(queue));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         reserved_rest_q[queue] <= '0;
-      end else if ((cell_written || frame_released) && (owed_before || owed_after)) begin
+      end else if (owed_before || owed_after) begin
         reserved_rest_q[queue] <= reserved_rest_q[queue]
             - (owed_before ? owed_t'(rest_before) : '0)
             + (owed_after ? owed_t'(rest_after) : '0);
+      end
+    end
+  end
+
+  // RESERVE WRITES IN TAIL-DROP MODE
+  // The frames in flight at a write keep what they were admitted with until they have all ended.
+  // A raise stays available to their later cells, and the reserve that a lowered value no longer
+  // covers for exempt frames is kept from new frames. The owed reserve and used count of the
+  // written queue are taken as they stand after the write's cycle, so the shortfall is formed one
+  // cycle later.
+  logic [NUM_PORTS-1:0] guard_next;
+  amount_t write_used_after;
+  owed_t write_owed_after;
+
+  assign guard_next = (guard_q | (tail_write ? in_flight_next : '0)) & in_flight_next;
+
+  assign write_used_after = write_used_mid +
+      amount_t'(cell_charged && frame_charge_queue == write_queue) -
+      ((frame_released && slot_frame.charge_queue == write_queue) ?
+      amount_t'(slot_frame.charged) : '0);
+  assign write_owed_after = reserved_rest_q[write_queue] -
+      ((owed_leaving && slot_frame.charge_queue == write_queue) ? owed_t'(rest_before) : '0) +
+      ((owed_entering && frame_charge_queue == write_queue) ? owed_t'(rest_after) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_q <= '0;
+      raise_q <= '0;
+      shortfall_q <= '0;
+    end else begin
+      guard_q <= guard_next;
+      raise_q <= (guard_next == '0) ? '0 :
+          add_saturated(raise_q, tail_write ? raise_add : '0);
+      shortfall_q <= (guard_next == '0) ? '0 : shortfall_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_d1_q <= 1'b0;
+      tail_write_d1_q  <= 1'b0;
+      write_queue_d1_q <= '0;
+      write_old_d1_q   <= '0;
+      write_value_d1_q <= '0;
+      write_used_d1_q  <= '0;
+      write_owed_d1_q  <= '0;
+    end else begin
+      write_valid_d1_q <= reserve_write;
+      tail_write_d1_q  <= tail_write;
+      if (reserve_write) begin
+        write_queue_d1_q <= write_queue;
+        write_old_d1_q   <= write_reserve;
+        write_value_d1_q <= csr_admission_reserve_value;
+        write_used_d1_q  <= write_used_after;
+        write_owed_d1_q  <= write_owed_after;
       end
     end
   end
@@ -602,27 +821,6 @@ module mlw_admission
     end
   end
 
-  // RESERVE RETURNED AND CHARGED IN THE LAST TWO CYCLES
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cells_returned_d1_q   <= '0;
-      cells_returned_d2_q   <= '0;
-      cell_charged_d1_q     <= 1'b0;
-      cell_charged_d2_q     <= 1'b0;
-      held_ready_q          <= '0;
-      entries_returned_d1_q <= '0;
-      entries_returned_d2_q <= '0;
-    end else begin
-      cells_returned_d1_q   <= cells_returned;
-      cells_returned_d2_q   <= cells_returned_d1_q;
-      cell_charged_d1_q     <= cell_charged;
-      cell_charged_d2_q     <= cell_charged_d1_q;
-      held_ready_q          <= {held_ready_q[0], 1'b1};
-      entries_returned_d1_q <= entries_returned;
-      entries_returned_d2_q <= entries_returned_d1_q;
-    end
-  end
-
   // PUSHOUT
   queue_index_t pushout_queue;
   count_t promised_cells;
@@ -657,12 +855,13 @@ module mlw_admission
   assign admission_queue_pushout_queue = queue_id_t'(pushout_queue);
 
   // STATUS
+  // HELD_CELLS and HELD_ENTRIES show the sums of two cycles earlier.
   localparam logic [HELD_W-1:0] COUNT_LIMIT = HELD_W'({COUNT_W{1'b1}});
 
-  assign admission_csr_held_cells = (held_cells_pipe > COUNT_LIMIT) ? '1 :
-      count_t'(held_cells_pipe);
-  assign admission_csr_held_entries = (held_entries_pipe > COUNT_LIMIT) ? '1 :
-      count_t'(held_entries_pipe);
+  assign admission_csr_held_cells = (held_cells_d2_q > COUNT_LIMIT) ? '1 :
+      count_t'(held_cells_d2_q);
+  assign admission_csr_held_entries = (held_entries_d1_q > COUNT_LIMIT) ? '1 :
+      count_t'(held_entries_d1_q);
   assign admission_csr_max_queue = queue_id_t'(max_queue);
   assign admission_csr_max_key = max_key;
 
@@ -677,6 +876,8 @@ module mlw_admission
           slot_cell.fill,
           replicator_queue_append_queue,
           queue_admission_response_queue,
+          queue_egress_response_queue,
+          csr_admission_reserve_queue,
           queue_admission_free_record,
           promised_cells,
           pushout_issue

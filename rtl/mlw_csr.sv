@@ -27,6 +27,9 @@ module mlw_csr
   // CONFIGURATION
   output count_t [NUM_CLASSES-1:0] csr_class_limit,
   output count_t [NUM_QUEUES-1:0] csr_reserve,
+  output logic csr_admission_reserve_valid,
+  output queue_id_t csr_admission_reserve_queue,
+  output count_t csr_admission_reserve_value,
   output logic csr_pushout_enable,
   output quantum_t [NUM_CLASSES-1:0] csr_quantum,
 
@@ -307,6 +310,9 @@ module mlw_csr
   assign class_limit_write = write_pending && access_decode.group == GROUP_CLASS_LIMIT;
   assign quantum_write = write_pending && access_decode.group == GROUP_QUANTUM;
   assign reserve_write = write_pending && access_decode.group == GROUP_RESERVE;
+  assign csr_admission_reserve_valid = reserve_write;
+  assign csr_admission_reserve_queue = queue_id_t'(access_queue);
+  assign csr_admission_reserve_value = pwdata[COUNT_W-1:0];
   assign quantum_write_value = (pwdata[QUANTUM_W-1:0] < QUANTUM_MIN) ? QUANTUM_MIN :
       pwdata[QUANTUM_W-1:0];
 

@@ -118,6 +118,9 @@ module mlw_tm
   // CONFIGURATION
   count_t [NUM_CLASSES-1:0] csr_class_limit;
   count_t [NUM_QUEUES-1:0] csr_reserve;
+  logic csr_admission_reserve_valid;
+  queue_id_t csr_admission_reserve_queue;
+  count_t csr_admission_reserve_value;
   logic csr_pushout_enable;
   quantum_t [NUM_CLASSES-1:0] csr_quantum;
 
@@ -286,6 +289,9 @@ module mlw_tm
     .replicator_admission_release_protected(replicator_admission_release_protected),
     .queue_admission_free_valid            (queue_admission_free_valid),
     .queue_admission_free_record           (queue_admission_free_record),
+    .queue_egress_response_valid           (queue_egress_response_valid),
+    .queue_egress_response_done            (queue_egress_response_done),
+    .queue_egress_response_queue           (queue_egress_response_queue),
     .queue_admission_pushout_ready         (queue_admission_pushout_ready),
     .admission_queue_pushout_valid         (admission_queue_pushout_valid),
     .admission_queue_pushout_queue         (admission_queue_pushout_queue),
@@ -295,6 +301,9 @@ module mlw_tm
     .queue_admission_response_frame        (queue_admission_response_frame),
     .csr_class_limit                       (csr_class_limit),
     .csr_reserve                           (csr_reserve),
+    .csr_admission_reserve_valid           (csr_admission_reserve_valid),
+    .csr_admission_reserve_queue           (csr_admission_reserve_queue),
+    .csr_admission_reserve_value           (csr_admission_reserve_value),
     .csr_pushout_enable                    (csr_pushout_enable),
     .admission_csr_held_cells              (admission_csr_held_cells),
     .admission_csr_held_entries            (admission_csr_held_entries),
@@ -357,6 +366,9 @@ module mlw_tm
     .pslverr                       (pslverr),
     .csr_class_limit               (csr_class_limit),
     .csr_reserve                   (csr_reserve),
+    .csr_admission_reserve_valid   (csr_admission_reserve_valid),
+    .csr_admission_reserve_queue   (csr_admission_reserve_queue),
+    .csr_admission_reserve_value   (csr_admission_reserve_value),
     .csr_pushout_enable            (csr_pushout_enable),
     .csr_quantum                   (csr_quantum),
     .buffer_free_cells             (buffer_free_cells),

@@ -12,7 +12,9 @@ module mlw_admission_checker
     localparam int unsigned SLOT_COUNT_W = $clog2(REPLICATOR_DEPTH + 1),
     localparam int unsigned PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1,
-    localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1)
+    localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1),
+    localparam int unsigned HELD_W = COUNT_W + QUEUE_INDEX_W,
+    localparam int unsigned CLASS_INDEX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,6 +37,11 @@ module mlw_admission_checker
     input logic admission_queue_pushout_valid,
     input queue_id_t admission_queue_pushout_queue,
     input logic queue_admission_response_valid,
+    input logic queue_admission_response_done,
+    input queue_id_t queue_admission_response_queue,
+    input logic queue_egress_response_valid,
+    input logic queue_egress_response_done,
+    input queue_id_t queue_egress_response_queue,
 
     input count_t admission_csr_held_cells,
     input count_t admission_csr_held_entries,
@@ -48,7 +55,9 @@ module mlw_admission_checker
     input logic [1:0][SLOT_COUNT_W-1:0] fifo_slots_q,
     input logic [NEED_W-1:0] shared_rest_q,
     input logic [NUM_QUEUES-1:0][OWED_W-1:0] reserved_rest_q,
-    input count_t promised_cells
+    input count_t promised_cells,
+    input logic [HELD_W-1:0] held_cells_q,
+    input logic [HELD_W-1:0] held_entries_q
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -144,6 +153,22 @@ module mlw_admission_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ingress_admission_valid_s1 && ingress_admission_cell_s1.error |-> admission_ingress_drop_s1);
 
+  // RUNNING TOTALS AGAINST THE FULL SUMS
+  // Held entries follow the removals one cycle late.
+  a_held_cells_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held_cells_q) == held_cells_now);
+
+  a_held_entries_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cycles_out_of_reset >= 1 |-> int'(held_entries_q) == held_entries_past1);
+
+  // Removals seen in one cycle are on different queues.
+  a_removals_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_egress_response_valid && queue_egress_response_done && queue_admission_response_valid &&
+        queue_admission_response_done |->
+        queue_egress_response_queue != queue_admission_response_queue);
+
   // HELD SUMS WITHIN THEIR TWO-CYCLE LAG
   a_held_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,30 +212,49 @@ module mlw_admission_checker
   a_promised_cells_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(promised_cells) <= PROMISED_MAX);
 
-  // NO CUT IN TAIL-DROP MODE
-  // A frame is tracked from a written first cell decided with pushout disabled until its last
-  // cell or a drop. Tracking of every frame stops while pushout is enabled, and also when a
-  // RESERVE value changes, because the decisions see a new reserve two cycles late and a raised
-  // reserve takes shared cells that frames in flight were counting on.
+  // FRAMES IN FLIGHT
+  // The engine reads a later cell's charge queue in the column of the cell's class, so a later
+  // cell must carry its frame's class, and a first cell never meets an open frame on its port.
   logic [PORT_INDEX_W-1:0] slot_port;
-  logic [NUM_PORTS-1:0] tail_drop_frame;
-  count_t [NUM_QUEUES-1:0] reserve_past1;
-  count_t [NUM_QUEUES-1:0] reserve_past2;
-  logic reserve_steady;
+  logic [NUM_PORTS-1:0] frame_open;
+  logic [NUM_PORTS-1:0][CLASS_INDEX_W-1:0] frame_class;
+  logic slot_fires;
 
   assign slot_port = ingress_admission_cell_s1.port[PORT_INDEX_W-1:0];
-  assign reserve_steady = (csr_reserve == reserve_past1 || cycles_out_of_reset < 1) &&
-      (reserve_past1 == reserve_past2 || cycles_out_of_reset < 2);
+  assign slot_fires = ingress_admission_valid_s1 && ingress_admission_fire_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= '0;
+    end else if (slot_fires) begin
+      frame_open[slot_port] <= admission_ingress_write_s1 && !ingress_admission_cell_s1.last;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    reserve_past1 <= csr_reserve;
-    reserve_past2 <= reserve_past1;
+    if (slot_fires && ingress_admission_cell_s1.first) begin
+      frame_class[slot_port] <= ingress_admission_cell_s1.class_id[CLASS_INDEX_W-1:0];
+    end
   end
+
+  a_first_cell_on_closed_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_admission_valid_s1 && ingress_admission_cell_s1.first |-> !frame_open[slot_port]);
+
+  a_later_cell_keeps_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_admission_valid_s1 && !ingress_admission_cell_s1.first && frame_open[slot_port] |->
+        ingress_admission_cell_s1.class_id[CLASS_INDEX_W-1:0] == frame_class[slot_port]);
+
+  // NO CUT IN TAIL-DROP MODE
+  // A frame is tracked from a written first cell decided with pushout disabled until its last
+  // cell or a drop, across RESERVE writes. Tracking of every frame stops while pushout is enabled.
+  logic [NUM_PORTS-1:0] tail_drop_frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_drop_frame <= '0;
-    end else if (csr_pushout_enable || !reserve_steady) begin
+    end else if (csr_pushout_enable) begin
       tail_drop_frame <= '0;
     end else if (ingress_admission_valid_s1 && ingress_admission_fire_s1) begin
       tail_drop_frame[slot_port] <= admission_ingress_write_s1 && !ingress_admission_cell_s1.last &&
@@ -221,8 +265,8 @@ module mlw_admission_checker
   a_tail_drop_no_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
     ingress_admission_valid_s1 && !ingress_admission_cell_s1.first &&
-        !ingress_admission_cell_s1.error && tail_drop_frame[slot_port] && !csr_pushout_enable &&
-        reserve_steady |-> admission_ingress_write_s1);
+        !ingress_admission_cell_s1.error && tail_drop_frame[slot_port] && !csr_pushout_enable |->
+        admission_ingress_write_s1);
 
   // PUSHOUT REQUESTS
   // A request is decided from the state of the cycle before it is presented.
@@ -293,6 +337,11 @@ bind mlw_admission mlw_admission_checker #(
     .admission_queue_pushout_valid (admission_queue_pushout_valid),
     .admission_queue_pushout_queue (admission_queue_pushout_queue),
     .queue_admission_response_valid(queue_admission_response_valid),
+    .queue_admission_response_done (queue_admission_response_done),
+    .queue_admission_response_queue(queue_admission_response_queue),
+    .queue_egress_response_valid   (queue_egress_response_valid),
+    .queue_egress_response_done    (queue_egress_response_done),
+    .queue_egress_response_queue   (queue_egress_response_queue),
     .admission_csr_held_cells      (admission_csr_held_cells),
     .admission_csr_held_entries    (admission_csr_held_entries),
     .admission_csr_max_queue       (admission_csr_max_queue),
@@ -304,5 +353,7 @@ bind mlw_admission mlw_admission_checker #(
     .fifo_slots_q                  (fifo_slots_q),
     .shared_rest_q                 (shared_rest_q),
     .reserved_rest_q               (reserved_rest_q),
-    .promised_cells                (promised_cells)
+    .promised_cells                (promised_cells),
+    .held_cells_q                  (held_cells_q),
+    .held_entries_q                (held_entries_q)
 );

@@ -44,8 +44,14 @@ module mlw_admission_env
   logic queue_admission_response_done;
   queue_id_t queue_admission_response_queue;
   frame_desc_t queue_admission_response_frame;
+  logic queue_egress_response_valid;
+  logic queue_egress_response_done;
+  queue_id_t queue_egress_response_queue;
   count_t [NUM_CLASSES-1:0] csr_class_limit;
   count_t [NUM_QUEUES-1:0] csr_reserve;
+  logic csr_admission_reserve_valid;
+  queue_id_t csr_admission_reserve_queue;
+  count_t csr_admission_reserve_value;
   logic csr_pushout_enable;
   count_t admission_csr_held_cells;
   count_t admission_csr_held_entries;
@@ -83,6 +89,9 @@ module mlw_admission_env
       .replicator_admission_release_protected(replicator_admission_release_protected),
       .queue_admission_free_valid            (queue_admission_free_valid),
       .queue_admission_free_record           (queue_admission_free_record),
+      .queue_egress_response_valid           (queue_egress_response_valid),
+      .queue_egress_response_done            (queue_egress_response_done),
+      .queue_egress_response_queue           (queue_egress_response_queue),
       .queue_admission_pushout_ready         (queue_admission_pushout_ready),
       .admission_queue_pushout_valid         (admission_queue_pushout_valid),
       .admission_queue_pushout_queue         (admission_queue_pushout_queue),
@@ -92,6 +101,9 @@ module mlw_admission_env
       .queue_admission_response_frame        (queue_admission_response_frame),
       .csr_class_limit                       (csr_class_limit),
       .csr_reserve                           (csr_reserve),
+      .csr_admission_reserve_valid           (csr_admission_reserve_valid),
+      .csr_admission_reserve_queue           (csr_admission_reserve_queue),
+      .csr_admission_reserve_value           (csr_admission_reserve_value),
       .csr_pushout_enable                    (csr_pushout_enable),
       .admission_csr_held_cells              (admission_csr_held_cells),
       .admission_csr_held_entries            (admission_csr_held_entries),
@@ -116,7 +128,11 @@ module mlw_admission_env
   int frame_cells_max;
   int reserve_write_percent;
   int reserve_max;
+  int reserve_min;
+  int reserve_start;
   bit reserve_meets_update;
+  bit reserve_raise_only;
+  bit reserve_cut_only;
   int limit_min;
   int limit_max;
   int entry_pool;
@@ -183,12 +199,17 @@ module mlw_admission_env
   int last_release_due;
   int class_limit[NUM_CLASSES];
   int reserve[NUM_QUEUES];
+  int write_queue;
+  int write_value;
+  int configure_queue[$];
+  int configure_value[$];
   bit pushout_enable;
   bit response_next;
   bit response_next_done;
   int response_next_queue;
   copy_t response_next_copy;
   int dequeue_queue;
+  int dequeue_response_queue;
   int append_fifo;
   bit quiet;
   int same_cycle_rewrites;
@@ -232,7 +253,11 @@ module mlw_admission_env
     frame_cells_max = (NUM_CELLS >= 1024) ? 32 : 6;
     reserve_write_percent = 1;
     reserve_max = (NUM_CELLS >= 1024) ? 64 : 4;
+    reserve_min = 0;
+    reserve_start = 0;
     reserve_meets_update = 0;
+    reserve_raise_only = 0;
+    reserve_cut_only = 0;
     limit_min = NUM_CELLS / 4;
     limit_max = NUM_CELLS;
     entry_pool = NUM_CELLS;
@@ -329,6 +354,32 @@ module mlw_admission_env
         reserve_max = (NUM_CELLS >= 1024) ? 120 : 6;
         load_percent = 70;
       end
+      "reserve_raise": begin
+        pushout_enable_start = 0;
+        reserve_write_percent = 4;
+        reserve_raise_only = 1;
+        reserve_max = NUM_CELLS / 8;
+        load_percent = 80;
+        drain_percent = 4;
+        error_percent = 0;
+        frame_cells_min = 16;
+        preload_cells = NUM_CELLS - NUM_CELLS / 4;
+      end
+      "reserve_cut": begin
+        pushout_enable_start = 0;
+        reserve_write_percent = 4;
+        reserve_cut_only = 1;
+        reserve_start = 64;
+        reserve_min = 0;
+        reserve_max = 64;
+        load_percent = 80;
+        protected_percent = 60;
+        multicast_percent = 0;
+        error_percent = 0;
+        frame_cells_min = frame_cells_max;
+        drain_percent = 2;
+        preload_cells = NUM_CELLS - NUM_PORTS * reserve_start - NUM_CELLS / 32;
+      end
       "random": begin
         load_percent = 60;
         enable_toggle_percent = 1;
@@ -402,9 +453,19 @@ module mlw_admission_env
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       class_limit[class_index] = $urandom_range(limit_max, limit_min);
     end
+    // RESERVE starts at its reset values, and the test's values are written before any traffic.
+    configure_queue.delete();
+    configure_value.delete();
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      reserve[queue] = (queue % NUM_CLASSES == PROTECTED) ? protected_reserve : 0;
+      int wanted = (queue % NUM_CLASSES == PROTECTED) ?
+          ((reserve_start > 0) ? reserve_start : protected_reserve) : 0;
+      reserve[queue] = (queue % NUM_CLASSES == PROTECTED) ? NUM_CELLS / (8 * NUM_PORTS) : 0;
+      if (wanted != reserve[queue]) begin
+        configure_queue.push_back(queue);
+        configure_value.push_back(wanted);
+      end
     end
+    dequeue_response_queue = -1;
     // Frames already queued at the start, admitted outside any reserve
     while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
       int queue = $urandom_range(NUM_QUEUES - 1, 0);
@@ -536,6 +597,10 @@ module mlw_admission_env
     queue_admission_response_done  = response_next && response_next_done;
     queue_admission_response_queue = queue_id_t'(response_next ? response_next_queue : 0);
     queue_admission_response_frame = '0;
+    queue_egress_response_valid = dequeue_response_queue >= 0;
+    queue_egress_response_done = dequeue_response_queue >= 0;
+    queue_egress_response_queue = queue_id_t'((dequeue_response_queue >= 0) ?
+        dequeue_response_queue : 0);
     if (response_next && response_next_done) begin
       queue_admission_response_frame.frame = cell_id_t'(response_next_copy.id);
       queue_admission_response_frame.cells = frame_cells_t'(response_next_copy.cells);
@@ -543,17 +608,32 @@ module mlw_admission_env
     end
 
     // configuration, sometimes on a queue that changes in the same cycle
-    if (!quiet && chance(reserve_write_percent)) begin
-      int queue = $urandom_range(NUM_QUEUES - 1, 0);
+    write_queue = -1;
+    if (configure_queue.size() > 0) begin
+      write_queue = configure_queue.pop_front();
+      write_value = configure_value.pop_front();
+    end else if (!quiet && chance(reserve_write_percent)) begin
+      write_queue = $urandom_range(NUM_QUEUES - 1, 0);
       if (reserve_meets_update && append_now) begin
-        queue = append_queue_now;
+        write_queue = append_queue_now;
         same_cycle_rewrites++;
       end else if (reserve_meets_update && dequeue_queue >= 0) begin
-        queue = dequeue_queue;
+        write_queue = dequeue_queue;
         same_cycle_rewrites++;
       end
-      reserve[queue] = $urandom_range(reserve_max, 0);
+      write_value = $urandom_range(reserve_max, reserve_min);
+      if (reserve_raise_only) begin
+        if (write_queue % NUM_CLASSES == PROTECTED) write_queue--;
+        if (write_value < reserve[write_queue]) write_value = reserve[write_queue];
+      end
+      if (reserve_cut_only) begin
+        write_queue = write_queue - write_queue % NUM_CLASSES + PROTECTED;
+        write_value = chance(30) ? reserve_start : $urandom_range(reserve[write_queue], 0);
+      end
     end
+    csr_admission_reserve_valid = write_queue >= 0;
+    csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
+    csr_admission_reserve_value = count_t'((write_queue >= 0) ? write_value : 0);
     if (chance(enable_toggle_percent)) pushout_enable = !pushout_enable;
     if (limit_every > 0 && cycle % limit_every == limit_every - 1) begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -626,6 +706,9 @@ module mlw_admission_env
       model.class_limit[class_index] = class_limit[class_index];
     end
     model.pushout_enable = pushout_enable;
+    model.reserve_write_valid = write_queue >= 0;
+    model.reserve_write_queue = write_queue;
+    model.reserve_write_value = write_value;
   endfunction
 
   function automatic void compare(string what, int actual, int expected);
@@ -745,8 +828,11 @@ module mlw_admission_env
       void'(release_pipe.pop_front());
     end
 
+    if (write_queue >= 0) reserve[write_queue] = write_value;
+
     // removals before the append, so a queue emptied in this cycle takes the new copy
     for (int queue = 0; queue < NUM_QUEUES; queue++) head_stall[queue] = 0;
+    dequeue_response_queue = dequeue_queue;
     if (dequeue_queue >= 0) begin
       copy_t gone = queue_list[dequeue_queue].pop_front();
       queue_cells[dequeue_queue] -= gone.cells;
@@ -789,6 +875,10 @@ module mlw_admission_env
              model.count_max_by_scan, model.count_runner_changes);
     $display("  rewrites %0d, stable checks %0d, owed reserve taken %0d", same_cycle_rewrites,
              stable_checks, model.count_owed_taken);
+    $display("  raises in flight %0d, cells from a raise %0d, shortfalls %0d, refused by one %0d,",
+             model.count_raise_writes, model.count_raise_used, model.count_shortfall_writes,
+             model.count_shortfall_refused);
+    $display("  exempt cells past a cut reserve %0d", model.count_kept_used);
     case (kind)
       "refusal": begin
         if (model.count_refused_limit == 0) missing = "limit refusal";
@@ -828,6 +918,18 @@ module mlw_admission_env
       "reserve_rewrite": begin
         if (same_cycle_rewrites == 0) missing = "same-cycle reserve write";
       end
+      "reserve_raise": begin
+        if (model.count_raise_writes == 0) missing = "raise with frames in flight";
+        if (model.count_raise_used == 0) missing = "cell written from a raise";
+        if (model.count_tail_refused == 0) missing = "tail-drop refusal";
+        if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+      end
+      "reserve_cut": begin
+        if (model.count_shortfall_writes == 0) missing = "reserve cut below what exempt frames are owed";
+        if (model.count_shortfall_refused == 0) missing = "first cell refused for a shortfall";
+        if (model.count_kept_used == 0) missing = "exempt frame continued past a cut reserve";
+        if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+      end
       default: ;
     endcase
     if (missing != "") fail({"not reached: ", missing});
@@ -854,7 +956,8 @@ module mlw_admission_env
       end
       rst_n = 1'b1;
       for (cycle = 0; cycle < test_cycles; cycle++) begin
-        quiet = quiet_every > 0 && (cycle % quiet_every) >= quiet_every - quiet_length;
+        quiet = (quiet_every > 0 && (cycle % quiet_every) >= quiet_every - quiet_length) ||
+            configure_queue.size() > 0;
         drive();
         #CLOCK_HALF;
         check();

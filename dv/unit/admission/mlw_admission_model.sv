@@ -8,7 +8,7 @@ class mlw_admission_model #(
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam int PROTECTED = NUM_CLASSES - 1;
   localparam int HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
-  localparam int HEADROOM_ENTRIES = 2 * NUM_PORTS;
+  localparam int HEADROOM_ENTRIES = NUM_PORTS * NUM_PORTS;
   localparam int FRAME_CELLS = 32;
   localparam int FIFO_DEPTH = 16;
   localparam int PROMISE_DEPTH = 16;
@@ -49,6 +49,9 @@ class mlw_admission_model #(
   int response_cells;
   int class_limit[NUM_CLASSES];
   int reserve[NUM_QUEUES];
+  bit reserve_write_valid;
+  int reserve_write_queue;
+  int reserve_write_value;
   bit pushout_enable;
 
   // EXPECTED OUTPUTS
@@ -82,10 +85,13 @@ class mlw_admission_model #(
   int fifo_slots[2];
   int held_cells_history[2];
   int held_entries_history[2];
-  int cells_returned_history[2];
-  int cells_charged_history[2];
-  int cycles_since_reset;
+  bit history_unset;
   int entries_returned_history[2];
+  bit guard[NUM_PORTS];
+  bit kept[NUM_PORTS];  // exempt frames in flight when their charge queue was written
+  int raise;
+  int shortfall;
+  int shortfall_pending;
   bit request_valid;
   int request_queue;
   bit awaiting;
@@ -102,10 +108,10 @@ class mlw_admission_model #(
 
   // VALUES OF THE CYCLE
   int key[NUM_QUEUES];
+  int held_cells_now;
   int shared_free;
   int shared_entries;
-  int slot_shared_free;
-  int slot_shared_entries;
+  int shortfall_now;
   int free_entries;
   bit [15:0] accepted;
   bit [15:0] refused;
@@ -127,6 +133,9 @@ class mlw_admission_model #(
   bit cycle_reserve_exhausted;
   bit cycle_owed_taken;
   bit cycle_cut;
+  bit cycle_raise_used;
+  bit cycle_kept_used;
+  bit cycle_shortfall_refused;
   int cycle_max_cause;
   bit cycle_runner_change;
   int count_refused_limit;
@@ -147,6 +156,11 @@ class mlw_admission_model #(
   int count_max_by_runner;
   int count_max_by_scan;
   int count_runner_changes;
+  int count_raise_writes;
+  int count_raise_used;
+  int count_kept_used;
+  int count_shortfall_writes;
+  int count_shortfall_refused;
 
   function new();
     reset();
@@ -174,10 +188,13 @@ class mlw_admission_model #(
     fifo_slots = '{0, 0};
     held_cells_history = '{0, 0};
     held_entries_history = '{0, 0};
-    cells_returned_history = '{0, 0};
-    cells_charged_history = '{0, 0};
-    cycles_since_reset = 0;
+    history_unset = 1;
     entries_returned_history = '{0, 0};
+    foreach (guard[port]) guard[port] = 0;
+    foreach (kept[port]) kept[port] = 0;
+    raise = 0;
+    shortfall = 0;
+    shortfall_pending = 0;
     request_valid = 0;
     request_queue = 0;
     awaiting = 0;
@@ -209,9 +226,22 @@ class mlw_admission_model #(
     return (value > COUNT_MAX) ? COUNT_MAX : value;
   endfunction
 
+  function int held_cells_sum();
+    int total = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) total += positive(reserve[queue] - used[queue]);
+    return total;
+  endfunction
+
+  function int held_entries_sum();
+    int total = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      total += positive(reserve[queue] - frames[queue] - pending_frames[queue]);
+    end
+    return total;
+  endfunction
+
   // KEYS, POOLS AND MAX
   function void evaluate_pools();
-    int held_cells_bound;
     int held_entries_bound;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       key[queue] = 0;
@@ -221,15 +251,19 @@ class mlw_admission_model #(
         key[queue] = length[queue] - reserve[queue];
       end
     end
-    held_cells_bound = positive(held_cells_history[1] + cells_returned_history[0] +
-        cells_returned_history[1] - cells_charged_history[0] - cells_charged_history[1]);
+    // Held cells are exact; held entries, HELD_CELLS and HELD_ENTRIES are two cycles late.
+    held_cells_now = held_cells_sum();
+    if (history_unset) begin
+      held_cells_history = '{held_cells_now, held_cells_now};
+      held_entries_history = '{held_entries_sum(), held_entries_sum()};
+      history_unset = 0;
+    end
     held_entries_bound = held_entries_history[1] + entries_returned_history[0] +
         entries_returned_history[1] + REMOVAL_ALLOWANCE;
     free_entries = positive(queue_free_entries - total_pending_frames);
-    shared_free = positive(free_cells - held_cells_bound);
+    shared_free = positive(free_cells - held_cells_now);
     shared_entries = positive(free_entries - held_entries_bound);
-    slot_shared_free = (cycles_since_reset >= 2) ? shared_free : 0;
-    slot_shared_entries = (cycles_since_reset >= 2) ? shared_entries : 0;
+    shortfall_now = shortfall + shortfall_pending;
     expect_held_cells = saturate(held_cells_history[1]);
     expect_held_entries = saturate(held_entries_history[1]);
 
@@ -327,6 +361,9 @@ class mlw_admission_model #(
     cycle_reserve_exhausted = 0;
     cycle_owed_taken = 0;
     cycle_cut = 0;
+    cycle_raise_used = 0;
+    cycle_kept_used = 0;
+    cycle_shortfall_refused = 0;
     fifo_room = fifo_slots[(cls==PROTECTED)?1 : 0] < FIFO_DEPTH;
     candidate = '0;
     reserved_entry = '0;
@@ -350,7 +387,7 @@ class mlw_admission_model #(
     for (int destination = 0; destination < NUM_PORTS; destination++) begin
       if (candidate[destination]) begin
         if (rank_all < free_entries &&
-            (reserved_entry[destination] || rank_outside < slot_shared_entries)) begin
+            (reserved_entry[destination] || rank_outside < shared_entries)) begin
           accepted[destination] = 1;
         end else begin
           cycle_refused_entries++;
@@ -372,7 +409,8 @@ class mlw_admission_model #(
       end
     end
 
-    exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS;
+    exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS &&
+        free_cells >= held_cells_now + shortfall_now;
 
     expect_write = 0;
     charge_now   = 0;
@@ -389,11 +427,12 @@ class mlw_admission_model #(
         for (int other = 0; other < NUM_PORTS; other++) begin
           if (frame_active[other] && !frame_exempt[other]) need += rest_of(other);
         end
-        expect_write = slot_shared_free > 0 && slot_shared_free >= need;
+        expect_write = shared_free > 0 && shared_free >= need + shortfall_now;
         charge_now = expect_write && in_reserve_first;
         cycle_tail_refused = !expect_write;
-      end else if (slot_shared_free > 0) begin
-        expect_write = slot_shared_free > HEADROOM_CELLS || key[expect_max_queue] > 0;
+        cycle_shortfall_refused = !expect_write && shared_free > 0 && shared_free >= need;
+      end else if (shared_free > 0) begin
+        expect_write = shared_free > HEADROOM_CELLS || key[expect_max_queue] > 0;
       end
       cycle_first_refused_shared = !expect_write && accepted != 0;
     end else if (frame_active[port]) begin
@@ -403,7 +442,10 @@ class mlw_admission_model #(
         charge_now = 1;
         cycle_owed_taken = !frame_exempt[port] && room_of(frame_charge_queue[port]) <= 0;
       end else begin
-        expect_write = slot_shared_free > 0;
+        // a raise set by a RESERVE write in tail-drop mode stays available to frames in flight
+        expect_write = free_cells + raise > held_cells_now;
+        cycle_raise_used = expect_write && free_cells <= held_cells_now;
+        cycle_kept_used = expect_write && kept[port];
         cycle_reserve_exhausted = frame_in_reserve[port];
       end
       cycle_cut = !expect_write;
@@ -450,12 +492,11 @@ class mlw_admission_model #(
     bit released = slot_valid && fire && !expect_write && frame_active[port];
     bit [15:0] copies = slot_first ? accepted : frame_copies[port];
     int cls = slot_first ? slot_class : frame_class[port];
-    int cells_returned = 0;
-    int cells_charged = 0;
     int entries_returned = 0;
-    int held_cells_now = 0;
-    int held_entries_now = 0;
     bit issue = expect_pushout_valid && pushout_ready;
+    bit tail_write = reserve_write_valid && !pushout_enable;
+    int raise_add = 0;
+    bit in_flight[NUM_PORTS];
 
     // coverage of the cycle
     if (slot_valid && fire && !slot_error) begin
@@ -465,10 +506,13 @@ class mlw_admission_model #(
         count_refused_entries += cycle_refused_entries;
         count_tail_refused += cycle_tail_refused;
         count_first_refused_shared += cycle_first_refused_shared;
+        count_shortfall_refused += cycle_shortfall_refused;
       end else begin
         count_reserve_exhausted += cycle_reserve_exhausted && expect_write;
         count_owed_taken += cycle_owed_taken && expect_write;
         count_cut += cycle_cut;
+        count_raise_used += cycle_raise_used;
+        count_kept_used += cycle_kept_used;
       end
     end
     if (!EXACT_VICTIM) begin
@@ -483,14 +527,19 @@ class mlw_admission_model #(
     end
 
     // held history is taken before the edge
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      held_cells_now += positive(reserve[queue] - used[queue]);
-      held_entries_now += positive(reserve[queue] - frames[queue] - pending_frames[queue]);
-    end
     held_cells_history[1]   = held_cells_history[0];
     held_cells_history[0]   = held_cells_now;
     held_entries_history[1] = held_entries_history[0];
-    held_entries_history[0] = held_entries_now;
+    held_entries_history[0] = held_entries_sum();
+
+    // The raise of a RESERVE write is taken after the free record and before the slot.
+    if (reserve_write_valid) begin
+      int queue = reserve_write_queue;
+      int used_mid = used[queue] - ((free_valid && free_charge_target == queue) ?
+          free_charge_cells : 0);
+      raise_add = positive(positive(reserve_write_value - used_mid) -
+          positive(reserve[queue] - used_mid));
+    end
 
     // slot
     if (written) begin
@@ -502,7 +551,6 @@ class mlw_admission_model #(
       end
       if (charge_now) begin
         used[expect_charge_queue]++;
-        cells_charged++;
         count_charged_cells++;
       end
       if (slot_first) begin
@@ -529,7 +577,6 @@ class mlw_admission_model #(
       used[frame_charge_queue[port]] -= frame_charged[port];
       total_pending_frames -= ones(copies);
       fifo_slots[(cls==PROTECTED)?1 : 0]--;
-      cells_returned += frame_charged[port];
       entries_returned += ones(copies);
       frame_active[port] = 0;
     end
@@ -541,17 +588,36 @@ class mlw_admission_model #(
       total_pending_frames--;
     end
     if (replicator_release_valid) fifo_slots[replicator_release_protected?1 : 0]--;
-    if (free_valid) begin
-      used[free_charge_target] -= free_charge_cells;
-      cells_returned += free_charge_cells;
-    end
-    cells_returned_history[1] = cells_returned_history[0];
-    cells_returned_history[0] = cells_returned;
-    cells_charged_history[1]  = cells_charged_history[0];
-    cells_charged_history[0]  = cells_charged;
-    if (cycles_since_reset < 2) cycles_since_reset++;
+    if (free_valid) used[free_charge_target] -= free_charge_cells;
     entries_returned_history[1] = entries_returned_history[0];
     entries_returned_history[0] = entries_returned;
+
+    // RESERVE writes in tail-drop mode: frames in flight keep what they were admitted with
+    begin
+      bit any = 0;
+      foreach (in_flight[other]) begin
+        in_flight[other] = frame_active[other];
+        guard[other] = (guard[other] || tail_write) && in_flight[other];
+        kept[other] = in_flight[other] && (kept[other] || (tail_write && frame_exempt[other] &&
+            frame_charge_queue[other] == reserve_write_queue));
+        any |= guard[other];
+      end
+      raise = any ? raise + (tail_write ? raise_add : 0) : 0;
+      shortfall = any ? shortfall_now : 0;
+      shortfall_pending = 0;
+      count_raise_writes += tail_write && any && raise_add > 0;
+      if (tail_write) begin
+        int queue = reserve_write_queue;
+        int owed = 0;
+        for (int other = 0; other < NUM_PORTS; other++) begin
+          if (frame_active[other] && frame_exempt[other] && frame_charge_queue[other] == queue) begin
+            owed += rest_of(other);
+          end
+        end
+        shortfall_pending = positive(owed - positive(reserve_write_value - used[queue]));
+        count_shortfall_writes += shortfall_pending > 0;
+      end
+    end
 
     // pushout promises
     begin
