@@ -211,8 +211,9 @@ for the first cell, one of these holds:
 
 In tail-drop mode every first cell is checked, whether the frame is within reserve or not. A frame
 within reserve is exempt from the shared-free check when its charge queue's room is at least 32
-cells, where room is ``reserve - used`` less the rest of a maximum frame for each exempt frame in
-flight that is charged to the same queue. Exemption is decided at the first cell, in either mode.
+cells and free is at least held plus the shortfall (see RESERVE writes). Room is
+``reserve - used`` less the rest of a maximum frame for each exempt frame in flight that is charged
+to the same queue. Exemption is decided at the first cell, in either mode.
 For a frame in flight that is not exempt, the rest of a maximum frame is 32 less the cells it has
 written plus the cells it has charged to a reserve, because those charged cells can no longer come
 from the reserve once it is used up. So no admitted frame is cut in tail-drop mode, and this holds
@@ -237,10 +238,11 @@ flight at a write are those whose first cell was written in or before the cycle 
 whose frame had not ended by the end of that cycle. A frame ends when its last cell is written or
 when it is dropped. A write in tail-drop mode sets two amounts:
 
-* the raise, which is the increase of held caused by the write (zero when held does not rise). A
-  cell after the first that is not charged is written while free is above held less the raise, in
-  place of shared free above zero. The cells that a raise moves into held therefore stay available
-  to the frames in flight. First cells never see the raise.
+* the raise, which is the increase of held caused by the write (zero when held does not rise),
+  taken with used[q] less a free record's charge to q in the same cycle and before the cell decided
+  in that cycle. A cell after the first that is not charged is written while free is above held
+  less the raise, in place of shared free above zero. The cells that a raise moves into held
+  therefore stay available to the frames in flight. First cells never see the raise.
 * the shortfall, which is the reserve owed to exempt frames in flight on the written queue q that
   the new value no longer covers, ``max(0, owed[q] - max(0, reserve[q] - used[q]))`` with the new
   reserve and with owed and used as they are after the cycle of the write. Here owed[q] is the
@@ -249,7 +251,9 @@ when it is dropped. A write in tail-drop mode sets two amounts:
 
 The raises and shortfalls of several writes add up. They all return to zero in the cycle after
 every frame in flight at any of those writes has ended, and they are zero after reset. A write in
-pushout mode sets neither amount and does not extend the time they are kept.
+pushout mode sets neither amount and does not extend the time they are kept. A raise at a full
+buffer can also leave free below held, and then no new frame is exempt until free covers held
+again, because its room would not be backed by free cells.
 
 For example, in V16 in tail-drop mode, free is 10 above held and port 3 has a frame in flight that
 is not exempt and has 10 cells still to come. Raising RESERVE[5] from 0 to 20 while used[5] is 0
