@@ -3,17 +3,21 @@ Admission and pushout engine
 
 The admission engine decides every cell in the write slot, keeps the accounting that those
 decisions need, and drives the pushout port of the queue manager. It is ``mlw_admission`` with
-five submodules:
+four submodules:
 
 ==================== =====================================================================
 module               contents
 ==================== =====================================================================
-mlw_admission        per-port and per-queue state, queue keys, slot decision, statistics
-mlw_held_sum         two-stage sum of unused reserve, used twice (cells and entries)
+mlw_admission        per-port and per-queue state, held totals, queue keys, slot decision,
+                     statistics
 mlw_pushout_engine   pushout trigger, request flops, promised cells
 mlw_max_tracker      V16 Max, runner-up and scan
 mlw_max_tree         V8 two-stage maximum tree, built from ``mlw_max_select``
 ==================== =====================================================================
+
+Per-queue arithmetic is done only for the queues that an event or the slot touches. The held cells
+and held entries are running totals, and the slot reads one column of queues, those of the cell's
+class on every port.
 
 State
 -----
@@ -40,6 +44,10 @@ One more running total, ``shared_rest``, holds the rest of every frame in flight
 exempt. For such a frame the rest is ``32 - written + charged``, the part of its maximum frame it has
 not yet taken from shared free. It changes on the same events as ``reserved_rest``.
 
+Two running totals hold the unused reserves, ``held_cells`` and ``held_entries`` (see Held totals),
+and three registers hold what RESERVE writes in tail-drop mode leave behind: a guard mask of ports,
+the raise and the shortfall (see RESERVE writes).
+
 Two more counters cover the pools outside the queues: the total of ``pending_frames``, which is
 subtracted from ``queue_free_entries`` to give free entries, and one replicator slot count per
 FIFO (protected class and the others), taken at an accepted first cell and returned at a drop or on
@@ -50,27 +58,32 @@ Slot decision
 -------------
 
 The decision is combinational from the slot cell, our flops and the registered state of the queue
-manager, cell buffer and registers. At a first cell each destination port selects its queue of the
-frame's class and is refused when ``len + pending`` is at the class limit or the replicator FIFO is
-full. The remaining candidates are ranked by port. A candidate is accepted when its rank is below
+manager, cell buffer and registers. The slot reads one column of queues, the queue of the cell's
+class on each port, through an NUM_CLASSES-to-1 multiplexer per port. ``reserve_open``,
+``reserve_room`` and the entry terms are formed for these NUM_PORTS queues only. A later cell carries
+its frame's class, so its charge queue is in the column too, and the checker asserts this.
+
+At a first cell each destination port selects its queue of the frame's class and is refused when
+``len + pending`` is at the class limit or the replicator FIFO is full. The remaining candidates are ranked by port. A candidate is accepted when its rank is below
 the free entries and, when it is outside its entry reserve, its rank among the outside candidates is
 below the shared entries. The frame is within reserve when every accepted queue has
 ``used < reserve``, and its charge queue is the lowest accepted queue.
 
 A first cell within reserve is exempt when its charge queue has
-``used + reserved_rest + 32 <= reserve``. The exempt flag is decided in both modes and kept for the
+``used + reserved_rest + 32 <= reserve`` and free is at least ``held_cells`` plus the shortfall. The exempt flag is decided in both modes and kept for the
 whole frame, so the running totals do not depend on when the pushout enable changes.
 
 The first cell is then decided as follows:
 
 * within reserve, and pushout enabled or exempt: written and charged when free is above zero;
-* pushout disabled otherwise: written when ``shared_free >= 32 + shared_rest``, and charged when
-  the frame is within reserve;
+* pushout disabled otherwise: written when ``shared_free >= 32 + shared_rest + shortfall``, and
+  charged when the frame is within reserve;
 * pushout enabled and outside reserve: written when shared free is above zero and either above H or
   ``key[Max] > 0``.
 
 A later cell is charged and written while the charge queue is below its reserve and free is above
-zero, and is otherwise written while shared free is above zero. Error cells are dropped, release the
+zero, and is otherwise written while ``free + raise > held_cells``, which is shared free above zero
+when no raise is kept. Error cells are dropped, release the
 port's frame and raise no drop statistic.
 
 In tail-drop mode shared free always covers ``shared_rest`` plus what frames that are not exempt
@@ -82,40 +95,80 @@ cells). Frame A is exempt and frame B follows on the same queue. B is admitted a
 and both write 16 cells, which uses up the reserve. Frame C then passes ``48 >= 32 + (32 - 16)``,
 but A, B and C still need 16, 16 and 32 shared cells.
 
-RESERVE writes are outside this guarantee. A raised reserve takes shared cells that frames in flight
-were counting on, and a lowered one takes reserve from exempt frames.
+The tail-drop check is a compare of shared free with registered totals, and the exempt test is a
+compare of registered values in the column selected by the charge queue, so no sum over ports is
+formed in the slot cycle. The longest path is expected to be the copy ranking, the charge queue
+selection and the exempt test feeding the write decision. It has not yet been through synthesis.
 
-The tail-drop check is a compare of shared free with a registered total, and the exempt test is a
-per-queue compare of registered values selected by the charge queue, so no sum over ports is formed
-in the slot cycle. The longest path is expected to be the copy ranking, the charge queue selection
-and the exempt test feeding the write decision. It has not yet been through synthesis.
+Held totals
+-----------
 
-Held sums and their lag
------------------------
+``held_cells`` is the sum over all queues of ``max(0, reserve - used)`` in the current cycle. Each
+cycle it is changed by the delta of the events of that cycle, applied in a fixed order so that each
+delta is taken on the values the previous one left:
 
-``mlw_held_sum`` computes ``max(0, reserve - consumed)`` per queue in its first stage and adds it in
-groups of 16 into flops. The second stage adds the groups into the output flop. HELD_CELLS therefore
-shows ``sum max(0, reserve - used)`` of two cycles earlier, and HELD_ENTRIES the same sum over
-``frames + pending_frames``. A RESERVE write whose register changes at the end of the APB access
-appears in both from the third cycle after the access.
+#. the free record gives back its charge to one queue;
+#. a RESERVE write changes one queue's reserve (``csr_admission_reserve_valid``, with the queue and
+   the new value, from the register block in the cycle before the register changes);
+#. the slot charges one cell, or a drop gives back the cells the port's frame had charged.
 
-The decisions must never see held below its true value, so we add what the lag hides:
+The free record and the write each need ``used`` and ``reserve`` of their queue through a
+NUM_QUEUES-to-1 multiplexer. The slot's queue is in the column. A charge is made only below the
+reserve, so it lowers the total by exactly one unless a write to the same queue in the same cycle
+leaves ``used`` at or above the new value. Only this one bit and the drop select depend on the
+write decision, so the late slot path ends in the final adder. Shared free is ``free - held_cells``,
+taken as zero when negative, and is exact in every cycle, including the first after reset.
 
-* cells: the sum plus the reserve cells given back (free-record charges and dropped charges) in
-  each of the last two cycles;
-* entries: the sum plus the accepted copies dropped in each of the last two cycles, plus four
-  entries for the dequeue and pushout removals of those two cycles, which we do not see directly.
+``held_entries`` is the sum of ``max(0, reserve - frames - pending_frames)``. The queue manager
+changes ``frames`` at a removal and reports it one cycle later, in its dequeue and pushout
+responses, so this total runs one cycle behind and applies the events of the previous cycle, in the
+order slot, removals, RESERVE write. The slot's part is registered in the slot cycle: an accepted
+copy takes one from the total when its queue was below its entry reserve, and a dropped copy gives
+one back when its queue was at or below it. Each removal gives one back when the removed queue,
+after the removal, is below its reserve as it was before any write of the previous cycle. The two
+removals of one cycle are on different queues, because a dequeue wins a queue that both ports
+remove from. An append moves a copy from ``pending_frames`` to ``frames`` and leaves the total
+unchanged. The two removal queues and the written queue each need ``frames`` and
+``pending_frames`` through a NUM_QUEUES-to-1 multiplexer.
 
-A charged cell lowers held by exactly one, because it is charged only while ``used < reserve``. We
-subtract the cells charged in each of the last two cycles from the cell bound, which makes it exact
-while RESERVE is unchanged. A bound that is too high would be safe for first cells but could cut a
-frame in flight when shared free is down to its last cells. Increases of ``pending_frames`` only make
-the lagged entry sum larger than the truth, so they need no correction. Shared free is ``free``
-minus the cell bound, and shared entries are free entries minus the entry bound, both taken as zero
-when negative.
+HELD_CELLS shows ``held_cells`` of two cycles earlier and HELD_ENTRIES ``held_entries`` of one cycle
+earlier, so both registers show the sums of two cycles earlier, as before. The entry decisions use
+the same two-cycle value plus the copies dropped in the last two cycles and four entries for the
+removals of those cycles, which we see late.
 
-The held sums read zero for the first two cycles after reset, so the slot decisions take shared free
-and shared entries as zero in those cycles. The pushout trigger sees the values unchanged.
+The checker computes both full sums every cycle from the engine's counters, the queue state and
+RESERVE, and asserts that ``held_cells`` equals the sum of the same cycle and ``held_entries`` the
+sum of the cycle before. Both totals and the status registers reset to NUM_PORTS times the
+protected-class RESERVE reset value, which is the sum with every queue empty.
+
+RESERVE writes
+--------------
+
+A write in tail-drop mode must not cut a frame already admitted. The engine keeps:
+
+* the guard, a mask of ports whose frame was in flight at a write in tail-drop mode. A bit is set
+  at such a write for every port with a frame in flight after the cycle, including one whose first
+  cell was written in it, and clears when that frame ends. When the guard is empty the raise and
+  the shortfall are zero;
+* the raise, the sum of the increases of ``held_cells`` caused by those writes. A later cell that is
+  not charged is written while ``free + raise > held_cells``, so a non-exempt frame in flight still
+  finds the shared cells it was admitted on;
+* the shortfall, the sum over those writes of ``max(0, owed - max(0, reserve - used))`` for the
+  written queue, where owed is ``reserved_rest``. It is added to the tail-drop need and to the
+  exempt test, so new frames leave those cells to the exempt frames that were owed them.
+
+``used`` and ``reserved_rest`` of the written queue change with the slot of the same cycle, so we
+register them after the cycle's events together with the new value, and the shortfall is added in
+the next cycle. The first cell decided in that cycle sees ``shortfall_q`` plus this addition.
+
+A raise at a full buffer can leave free below ``held_cells``. The reserves are then not backed by
+free cells, and an exempt frame admitted on the new room could take the cells that the frames in
+flight need. So a frame is exempt only while free covers ``held_cells`` plus the shortfall. Without
+RESERVE writes this always holds, because free starts at or above held and only a charged cell,
+which lowers both, or a cell taken from shared free can lower it.
+
+The raise and shortfall saturate at all ones, which a long series of writes while one frame stays
+in flight could otherwise wrap.
 
 Headroom
 --------
@@ -134,11 +187,20 @@ from the cycle of the request. With a release latency of about four cycles and a
 four, H = 32 has a margin of about 20 cells. The small build uses ``min(32, NUM_CELLS / 4)``, 8
 cells, because 32 would be its whole buffer and no frame outside a reserve could ever be admitted.
 
-H_e covers the entries promised before a pushout's entry is back in ``queue_free_entries``. A
-shortage seen in cycle x gives a removal at the end of x+1 and a free entry counted from x+2, and
-two first cells (x and x+1) can promise up to NUM_PORTS entries each, so H_e = 2 x NUM_PORTS (32,
-16 and 8). A pushout frees one entry per cycle, so under broadcast overload the headroom only starts
-the pushouts earlier. The per-copy ranking is what keeps the entry pool from going negative.
+H_e covers the entries that first cells take before the pushouts they start give entries back.
+Under broadcast overload the ingress ports end their frames at about the same rate, so a burst of
+up to NUM_PORTS first cells reaches the write slot in NUM_PORTS consecutive cycles, and each takes up
+to NUM_PORTS entries. A shortage seen in cycle x gives a removal at the end of x+1 and a free entry
+counted from x+2. Pushouts then give back one entry per cycle, NUM_PORTS - 2 entries over the burst.
+A copy outside its entry reserve is refused once the shared entries are used up, so for a whole
+burst to be accepted we need:
+
+``H_e >= NUM_PORTS x NUM_PORTS - (NUM_PORTS - 2)``
+
+We round this up to NUM_PORTS x NUM_PORTS (256, 64 and 16 entries). With the earlier
+H_e = 2 x NUM_PORTS only two frames of a V8 burst of eight broadcast frames found entries, and V8
+reached 0.58 appends per cycle under broadcast overload. The per-copy ranking is still what keeps
+the entry pool from going negative.
 
 Pushout loop
 ------------
@@ -178,6 +240,18 @@ within NUM_QUEUES cycles of the last key change.
 All keys are computed from flops in every cycle: ``len - reserve`` when the queue is not protected,
 its head is valid and ``len - head cells >= reserve``, otherwise zero.
 
+We keep this for V16 rather than computing only the keys that are compared, or holding keys in
+flops. The tracker reads five keys and the engine one (Max). A key needs ``len``, ``reserve``, the
+head cells, the head valid flag and a non-empty flag, 34 bits. Computing only the compared keys
+moves the NUM_QUEUES-to-1 multiplexers in front of the key arithmetic, so six multiplexers grow from
+13 to 34 bits, about 6 x 21 x 127 more two-input multiplexer bits, against the 128 subtract,
+compare and select units saved. Keys in flops take 1,664 flops, and their update still needs the
+key arithmetic for every queue that an append, removal, head refresh or RESERVE write touches, which
+is again a multiplexer per event. Both estimates are larger than the 128 key units, and the key
+path (a subtract and a compare before the multiplexer and the tracker's compares) is short against
+the 15.6 ns clock. These are gate estimates, and no synthesis run has compared the three. V8's tree
+needs every key in any case.
+
 Maximum tree (V8)
 -----------------
 
@@ -189,8 +263,10 @@ Checker
 -------
 
 ``mlw_admission_checker`` is bound into every instance. It checks exactly one of write and drop
-while the slot is valid and neither otherwise, drop on error cells, both held sums against their
-definitions two cycles earlier, bounds that catch a wrap of ``used``, ``pending``,
+while the slot is valid and neither otherwise, drop on error cells, both running totals against
+the full sums (cells in the same cycle, entries one cycle late), both status registers against
+the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
+first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
 ``queue_free_entries``, requests only on the previous cycle's Max with a key above zero, never on the
 protected class and only while enabled, one response per accepted request, the reported key of Max,
@@ -198,19 +274,20 @@ and the staleness bound (V16) or the tree latency (V8). The same bounds catch a 
 ``shared_rest`` and ``reserved_rest``.
 
 It also checks that tail-drop mode cuts no frame. A frame is tracked from a written first cell while
-the pushout enable is low and RESERVE has not changed in that cycle or the two before. Tracking of
-every frame stops when the enable rises or a reserve changes. A later cell of a tracked frame
-without an error must be written.
+the pushout enable is low, across RESERVE writes. Tracking of every frame stops when the enable
+rises. A later cell of a tracked frame without an error must be written.
 
 Testbench
 ---------
 
 ``dv/unit/admission`` holds one environment per build (V16, V8 and 4 ports, 2 classes, 32 cells),
 chosen with ``+build``. Each models the ingress slot, the cell pool, the replicator FIFOs, the queue
-lists with head refresh, egress dequeues, the release pipeline and the pushout port, and compares
+lists with head refresh, egress dequeues and their responses, the release pipeline, the pushout port
+and RESERVE writes through the write strobe, and compares
 every output in every cycle with a cycle model written from the specification and these notes.
 Each test also requires its target events to have happened. Frame ids are never reused while a
-frame holds them, because the id stands for the frame's first cell.
+frame holds them, because the id stands for the frame's first cell. RESERVE starts at its reset
+values, and a test that wants other values writes them before any traffic.
 
 In the small build a maximum frame (32 cells) is the whole buffer, so tail-drop mode admits no frame
 and a reserve of one cell never makes a frame exempt. The tail-drop tests there only reach refusals.
@@ -228,5 +305,11 @@ tail_drop_full    tail drop with maximum frames only, half of them protected, an
 pushout           issue, done and cancelled responses (dequeue meets pushout), retired promises
 max               Max moved by append, runner-up and scan, runner-up changes, quiet windows
 reserve_rewrite   RESERVE written on the queue appended or dequeued in the same cycle
+reserve_raise     tail drop near a full buffer, reserves of other classes raised by up to
+                  NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
+                  admitted frame cut (V16 and V8)
+reserve_cut       tail drop near a full buffer, protected-class reserves of 64 lowered with
+                  exempt frames in flight, first cells refused for the shortfall, exempt frames
+                  continued past their cut reserve, and no admitted frame cut (V16 and V8)
 random            everything at once, with a reset in the middle
 ================= ==========================================================================
