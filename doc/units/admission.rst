@@ -202,6 +202,14 @@ H_e = 2 x NUM_PORTS only two frames of a V8 burst of eight broadcast frames foun
 reached 0.58 appends per cycle under broadcast overload. The per-copy ranking is still what keeps
 the entry pool from going negative.
 
+========================================== ======================== ==========================
+figure                                     result                   measured by
+========================================== ======================== ==========================
+V8 queue appends under broadcast overload  1.000 per cycle          ``make test TEST=v8_uc4_broadcast_rate``
+V16 queue appends under broadcast overload 1.000 per cycle          ``make test TEST=v16_uc4_broadcast_rate``
+V16 queue appends under mixed overload     1.000 per cycle          ``make test TEST=v16_uc4_mixed_rate``
+========================================== ======================== ==========================
+
 Pushout loop
 ------------
 
