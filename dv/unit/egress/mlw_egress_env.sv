@@ -2,6 +2,7 @@
 module mlw_egress_env
   import mlw_pkg::*;
   import mlw_egress_tb_pkg::*;
+  import mlw_egress_drr_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS   = 16,
     parameter  int unsigned NUM_CLASSES = 8,
@@ -15,6 +16,7 @@ module mlw_egress_env
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
   localparam int unsigned DRR_CLASSES = NUM_CLASSES - 1;
   localparam int unsigned WARMUP_CYCLES = 5000;
+  localparam int unsigned DRR_MIN_EVENTS = 20;  // exact fits and refills the rule test must see
 
   // DUT SIGNALS
   logic rst_n;
@@ -71,6 +73,7 @@ module mlw_egress_env
   // GENERATOR STATE
   copy_t pending[$];
   int pending_per_queue[NUM_QUEUES];
+  int backlog_target[NUM_QUEUES];
   int unsigned next_uid = 1;
   longint protected_arrival[longint];
 
@@ -88,6 +91,12 @@ module mlw_egress_env
   logic [NUM_PORTS-1:0] protected_eligible_previous = '0;
   longint share_bytes[NUM_QUEUES];
   bit backlog_lost[NUM_PORTS];
+
+  // DRR REFERENCE
+  mlw_egress_drr_model drr_model[NUM_PORTS];
+  bit drr_backlogged[NUM_PORTS][];
+  longint drr_head_bytes[NUM_PORTS][];
+  bit drr_protected[NUM_PORTS];
 
   // MAC SINKS
   bit mac_fifo[NUM_PORTS][$];
@@ -237,6 +246,10 @@ module mlw_egress_env
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       pending_per_queue[q] = 0;
       last_uid[q] = 0;
+      backlog_target[q] = scenario.backlog;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      drr_model[p].reset();
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       expected_port[p].delete();
@@ -261,6 +274,10 @@ module mlw_egress_env
     int unsigned pick;
     if (scenario.fixed_bytes != 0) begin
       return scenario.fixed_bytes;
+    end
+    if (scenario.size_step != 0 && $urandom_range(99) < 75) begin
+      return scenario.size_step * $urandom_range(
+          scenario.max_bytes / scenario.size_step, scenario.min_bytes / scenario.size_step);
     end
     pick = $urandom_range(99);
     if (pick < 25) begin
@@ -311,7 +328,7 @@ module mlw_egress_env
         int unsigned q;
         int target;
         q = (start + offset) % NUM_QUEUES;
-        target = (queue_class(q) == PROTECTED_CLASS) ? 0 : scenario.backlog;
+        target = (queue_class(q) == PROTECTED_CLASS) ? 0 : backlog_target[q];
         if (queued(q) < target) begin
           first_queue = q;
           found = 1'b1;
@@ -368,6 +385,13 @@ module mlw_egress_env
       append_queue <= '0;
       append_frame <= '0;
     end else begin
+      if (generating && scenario.toggle_cycles != 0) begin
+        for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+          if (queue_class(q) != PROTECTED_CLASS && $urandom_range(scenario.toggle_cycles - 1) == 0) begin
+            backlog_target[q] = (backlog_target[q] == 0) ? scenario.backlog : 0;
+          end
+        end
+      end
       if (generating && pending.size() < 2) begin
         make_frame();
       end
@@ -513,6 +537,67 @@ module mlw_egress_env
     end
   end
 
+  // DRR RULE
+  // A choice shows as the registered dequeue one cycle later, so it is judged against the queue
+  // state kept from the previous edge. The rule's deficits only differ from that cycle's for classes
+  // that were empty, which a choice does not read.
+  always @(posedge clk) begin
+    if (rst_n && !failed && scenario.check_drr) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        for (int unsigned c = 0; c < DRR_CLASSES; c++) begin
+          drr_model[p].quantum[c] = longint'(csr_quantum[c]);
+        end
+      end
+
+      if (egress_queue_dequeue_valid && egress_queue_dequeue_queue < NUM_QUEUES) begin
+        int unsigned p;
+        int unsigned c;
+        p = queue_port(egress_queue_dequeue_queue);
+        c = queue_class(egress_queue_dequeue_queue);
+        if (drr_protected[p] && c != PROTECTED_CLASS) begin
+          fail($sformatf("port %0d chose class %0d with a protected frame queued", p, c));
+        end else if (c != PROTECTED_CLASS) begin
+          int expected;
+          int unsigned turn;
+          turn = drr_model[p].turn;
+          expected = drr_model[p].choose(drr_backlogged[p], drr_head_bytes[p], c);
+          if (expected != int'(c)) begin
+            fail($sformatf(
+                 "port %0d chose class %0d where the DRR rule serves class %0d (turn %0d, deficit %0d, head %0d bytes)",
+                 p,
+                 c,
+                 expected,
+                 turn,
+                 drr_model[p].deficit[turn],
+                 drr_head_bytes[p][turn]
+                 ));
+          end
+        end
+      end
+
+      if (queue_egress_response_valid && queue_egress_response_queue < NUM_QUEUES
+          && queue_class(queue_egress_response_queue) != PROTECTED_CLASS) begin
+        int unsigned p;
+        p = queue_port(queue_egress_response_queue);
+        if (queue_egress_response_done) begin
+          drr_model[p].sent(queue_class(queue_egress_response_queue),
+                            longint'(queue_egress_response_frame.bytes));
+        end else begin
+          drr_model[p].cancelled();
+        end
+      end
+
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        drr_protected[p] = (queue_frames[queue_of(p, PROTECTED_CLASS)] != 0);
+        for (int unsigned c = 0; c < DRR_CLASSES; c++) begin
+          drr_backlogged[p][c] = (queue_frames[queue_of(p, c)] != 0);
+          drr_head_bytes[p][c] = longint'(queue_head[queue_of(p, c)].frame.bytes);
+        end
+        drr_model[p].settle(drr_backlogged[p]);
+      end
+    end
+  end
+
   // STREAM MONITOR
   always @(posedge clk) begin
     if (rst_n && !failed) begin
@@ -652,8 +737,13 @@ module mlw_egress_env
   // QUANTA
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      csr_quantum[c] = scenario.spread_quanta ? quantum_t'(MAX_FRAME_BYTES * (1 + c % 4) + 512 * (c % 3))
-          : quantum_t'(MAX_FRAME_BYTES);
+      if (scenario.near_quanta) begin
+        csr_quantum[c] = quantum_t'(MAX_FRAME_BYTES + 512 * (c % 3));
+      end else if (scenario.spread_quanta) begin
+        csr_quantum[c] = quantum_t'(MAX_FRAME_BYTES * (1 + c % 4) + 512 * (c % 3));
+      end else begin
+        csr_quantum[c] = quantum_t'(MAX_FRAME_BYTES);
+      end
     end
   end
 
@@ -694,6 +784,50 @@ module mlw_egress_env
                    share_bytes[queue_of(p, c)], rounds[c]);
         end
       end
+    end
+  endfunction
+
+  // DRR SHARES
+  // Every byte the design sent per class must match the bytes of the frames the rule chose, and
+  // the run must have met the cases that the rule decides on an exact fit and after a refill.
+  function automatic void check_drr_shares();
+    int unsigned exact_fits;
+    int unsigned refills;
+    exact_fits = 0;
+    refills = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      longint total;
+      int unsigned fewest_visits;
+      total = 0;
+      fewest_visits = drr_model[p].visits[0];
+      for (int unsigned c = 0; c < DRR_CLASSES; c++) begin
+        total += drr_model[p].sent_bytes[c];
+        if (drr_model[p].visits[c] < fewest_visits) begin
+          fewest_visits = drr_model[p].visits[c];
+        end
+        if (drr_model[p].sent_bytes[c] != drr_model[p].rule_bytes[c]) begin
+          fail($sformatf("port %0d class %0d sent %0d bytes where the DRR rule sends %0d", p, c,
+                         drr_model[p].sent_bytes[c], drr_model[p].rule_bytes[c]));
+        end
+      end
+      exact_fits += drr_model[p].exact_fits;
+      refills += drr_model[p].refills;
+      if (p == 0) begin
+        $display("env %0dx%0d port 0 DRR shares over at least %0d visits per class:", NUM_PORTS,
+                 NUM_CLASSES, fewest_visits);
+        for (int unsigned c = 0; c < DRR_CLASSES; c++) begin
+          $display("  class %0d quantum %0d visits %0d bytes %0d share %0.4f rule %0.4f", c,
+                   drr_model[p].quantum[c], drr_model[p].visits[c], drr_model[p].sent_bytes[c],
+                   real'(drr_model[p].sent_bytes[c]) / real'(total),
+                   real'(drr_model[p].rule_bytes[c]) / real'(total));
+        end
+      end
+    end
+    $display("env %0dx%0d DRR rule: %0d exact fits and %0d refills after a reset deficit",
+             NUM_PORTS, NUM_CLASSES, exact_fits, refills);
+    if (DRR_CLASSES >= 2 && (exact_fits < DRR_MIN_EVENTS || refills < DRR_MIN_EVENTS)) begin
+      fail($sformatf("only %0d exact fits and %0d refills, fewer than %0d each", exact_fits,
+                     refills, DRR_MIN_EVENTS));
     end
   endfunction
 
@@ -746,6 +880,10 @@ module mlw_egress_env
       sent_bytes[p]   = 0;
       sent_frames[p]  = 0;
       backlog_lost[p] = 1'b0;
+      drr_model[p] = new(DRR_CLASSES);
+      drr_backlogged[p] = new[DRR_CLASSES];
+      drr_head_bytes[p] = new[DRR_CLASSES];
+      drr_protected[p] = 1'b0;
     end
     for (int r = 0; r < scenario.resets; r++) begin
       reset_at.push_back(longint'($urandom_range(scenario.cycles - 200, 200)));
@@ -802,6 +940,9 @@ module mlw_egress_env
     end
     if (!failed && scenario.check_shares) begin
       check_shares();
+    end
+    if (!failed && scenario.check_drr) begin
+      check_drr_shares();
     end
 
     $display(

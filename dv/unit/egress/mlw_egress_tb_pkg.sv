@@ -24,11 +24,15 @@ package mlw_egress_tb_pkg;
     int         fixed_bytes;          // every frame this long when set
     int         max_bytes;
     int         backlog;              // frames kept in each lower-class queue
+    int         size_step;            // most frames a multiple of this many bytes when set
+    int         toggle_cycles;        // mean cycles between backlog on and off per lower queue
     int         resets;
     bit         spread_quanta;
+    bit         near_quanta;          // quanta of 2,048 to 3,072 bytes, multiples of 512
     bit         check_shares;
     bit         check_gap;
     bit         check_protected;
+    bit         check_drr;
   } scenario_t;
 
   // One frame copy waiting for its append
@@ -85,8 +89,12 @@ package mlw_egress_tb_pkg;
     s.min_bytes = 64;
     s.max_bytes = 2048;
     s.backlog = 2;
+    s.size_step = 0;
+    s.toggle_cycles = 0;
     s.resets = 0;
     s.spread_quanta = 1'b0;
+    s.near_quanta = 1'b0;
+    s.check_drr = 1'b0;
     s.check_shares = 1'b0;
     s.check_gap = 1'b0;
     s.check_protected = 1'b0;
@@ -119,6 +127,19 @@ package mlw_egress_tb_pkg;
         s.max_bytes = 1500;
         s.spread_quanta = 1'b1;
         s.check_shares = 1'b1;
+      end
+      "egress_drr_rule": begin
+        s.cycles = 200000;
+        s.bubble_percent = 30;
+        s.avoid_percent = 5;
+        s.protected_per_mille = 1;
+        s.min_bytes = 512;
+        s.max_bytes = 2048;
+        s.size_step = 512;
+        s.backlog = 3;
+        s.toggle_cycles = 3000;
+        s.near_quanta = 1'b1;
+        s.check_drr = 1'b1;
       end
       "egress_priority": begin
         s.cycles = 40000;
