@@ -63,6 +63,7 @@ module mlw_cell_buffer
   bank_id_t read_bank;
   logic [INDEX_W-1:0] read_index;
   bank_id_t read_bank_held;  // bank of the last read, steers the data output
+  logic read_returning;  // the macros show read data this cycle
   logic [NUM_BANKS-1:0][CELL_BITS-1:0] bank_read_data;
   logic [ADDRESS_W-1:0] link_a_read_data;
 
@@ -159,12 +160,23 @@ module mlw_cell_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_bank_held <= '0;
-    end else if (egress_buffer_read_valid) begin
-      read_bank_held <= read_bank;
+      read_returning <= 1'b0;
+    end else begin
+      read_returning <= egress_buffer_read_valid;
+      if (egress_buffer_read_valid) begin
+        read_bank_held <= read_bank;
+      end
     end
   end
 
-  assign buffer_egress_data = bank_read_data[read_bank_held];
+  // READ DATA REGISTER
+  // The bank mux output is registered beside the macros. The macro access takes about half the
+  // cycle at the slow corner, which leaves too little to carry 512 bits to every egress port.
+  always_ff @(posedge clk) begin
+    if (read_returning) begin
+      buffer_egress_data <= bank_read_data[read_bank_held];
+    end
+  end
 
   // LINK COPIES
   // Both copies take the same write. Copy A follows the reader and copy B the walker.

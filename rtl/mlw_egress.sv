@@ -55,8 +55,9 @@ module mlw_egress
   localparam int unsigned PREFETCH_W = 2;
 
   // A late refill must win within its lead of LATE_MARGIN beats (4.1 cycles each at line rate),
-  // which has to cover one turn of the round robin over the ports and the four-cycle read path.
-  localparam int unsigned LATE_MARGIN = (NUM_PORTS + 5) / 4 + 1;
+  // which has to cover one turn of the round robin over the ports and the read path.
+  localparam int unsigned READ_PATH_CYCLES = 5;  // decision, read, data register, slot, beat
+  localparam int unsigned LATE_MARGIN = (NUM_PORTS + READ_PATH_CYCLES) / 4 + 1;
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
 
@@ -73,6 +74,7 @@ module mlw_egress
   cell_id_t [NUM_PORTS-1:0] port_read_frame;
   logic [NUM_PORTS-1:0][PREFETCH_W-1:0] port_prefetch_cells;
   logic [NUM_PORTS-1:0] port_return_valid;
+  logic [NUM_PORTS-1:0] port_data_valid;
 
   // DEQUEUE ARBITER
   logic dequeue_grant_valid;
@@ -96,10 +98,13 @@ module mlw_egress
   port_index_t read_port;
   logic return_valid;
   port_index_t return_port;
+  logic data_valid;
+  port_index_t data_port;
 
   // PORTS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign port_return_valid[p] = return_valid && (return_port == port_index_t'(p));
+    assign port_data_valid[p]   = data_valid && (data_port == port_index_t'(p));
 
     mlw_egress_port #(
         .NUM_CLASSES(NUM_CLASSES),
@@ -131,8 +136,9 @@ module mlw_egress
         .prefetch_cells  (port_prefetch_cells[p]),
         .read_grant      (read_grant[p]),
         .return_valid    (port_return_valid[p]),
-        .return_data     (buffer_egress_data),
         .return_link     (buffer_egress_link),
+        .data_valid      (port_data_valid[p]),
+        .return_data     (buffer_egress_data),
         .m_axis_tvalid   (m_axis_tvalid[p]),
         .m_axis_tready   (m_axis_tready[p]),
         .m_axis_tdata    (m_axis_tdata[p]),
@@ -251,12 +257,16 @@ module mlw_egress
     end
   end
 
-  // DATA RETURN
+  // LINK AND DATA RETURN
+  // The link word comes from the link RAM in the cycle after the read, and the cell data from the
+  // buffer's read register one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid <= 1'b0;
+      data_valid   <= 1'b0;
     end else begin
       return_valid <= egress_buffer_read_valid;
+      data_valid   <= return_valid;
     end
   end
 
@@ -265,6 +275,14 @@ module mlw_egress
       return_port <= '0;
     end else if (egress_buffer_read_valid) begin
       return_port <= read_port;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_port <= '0;
+    end else if (return_valid) begin
+      data_port <= return_port;
     end
   end
 

@@ -40,8 +40,9 @@ module mlw_egress_port
     output logic [PREFETCH_W-1:0] prefetch_cells,
     input logic read_grant,
     input logic return_valid,
-    input cell_data_t return_data,
     input cell_id_t return_link,
+    input logic data_valid,
+    input cell_data_t return_data,
 
     // STREAM
     output logic m_axis_tvalid,
@@ -186,8 +187,8 @@ module mlw_egress_port
     end
   end
 
-  // The link word of a cell arrives with its data, so the next cell is known one cycle after
-  // each return and the port is not a read candidate in between.
+  // The link word arrives the cycle after the read, a cycle ahead of the data, and is registered
+  // here, so the port is not a read candidate in between.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid <= 1'b0;
@@ -214,7 +215,7 @@ module mlw_egress_port
       .frame_bytes   (response_frame.bytes),
       .frame_sent    (frame_sent),
       .cell_reserve  (read_grant),
-      .cell_valid    (return_valid),
+      .cell_valid    (data_valid),
       .cell_data     (return_data),
       .prefetch_cells(prefetch_cells),
       .refill_late   (refill_late),

@@ -73,10 +73,12 @@ module mlw_egress_serializer
 
   // BEAT SELECTION
   // The first beat waits for two held cells, or one when the frame has only one, so the
-  // refill of the third cell has a whole cell time to arrive.
+  // refill of the third cell has a whole cell time to arrive. It is loaded at the edge that
+  // writes the second cell, which saves the cycle of the buffer's read data register.
   assign beat_ready = (held_cells != '0)
       && (beats_left != '0)
-      && (started || (held_cells == PREFETCH_W'(PREFETCH_CELLS)) || single_cell);
+      && (started || (held_cells == PREFETCH_W'(PREFETCH_CELLS)) || single_cell
+          || ((held_cells == PREFETCH_W'(PREFETCH_CELLS - 1)) && cell_valid));
   assign beat_load = beat_ready && (!m_axis_tvalid || m_axis_tready);
   assign last_beat = (beats_left == beat_count_t'(1));
   assign cell_drained = beat_load && ((beat_index == '1) || last_beat);

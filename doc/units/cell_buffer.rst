@@ -37,10 +37,6 @@ slice on the two-port macros. Port A of a two-port macro writes and port B reads
 are tied high, the BIST inputs are tied off and the bit masks are all ones. A memory of 4,096 bits
 or less is a flop array, also under ``MLW_SYNTHESIS``.
 
-At the slow corner the macro outputs settle about 7.3 ns after the clock. A path that starts at a
-RAM output therefore has about 8 ns at 64 MHz. The walker loop and ``buffer_egress_data`` are
-such paths.
-
 Write slot and reads
 --------------------
 
@@ -61,15 +57,49 @@ is set, both link copies are written with ``link[ingress_buffer_link_cell_s1] = 
 address is steered by the read, because the read comes from flops while the write enable arrives
 late through the write slot. The two never meet in one bank.
 
-A read in cycle N reads the bank and link copy A. ``buffer_egress_data`` and
-``buffer_egress_link`` show the result in cycle N+1 and hold it until the next read. The link word
-of a frame's last cell is not written for that frame, so ``buffer_egress_link`` is undefined after a
-read of a last cell (X in simulation) and must not be used.
+A read in cycle N reads the bank and link copy A. ``buffer_egress_link`` shows the link word in
+cycle N+1 and ``buffer_egress_data`` shows the cell data in cycle N+2, and each holds its value
+until the next read reaches it. The link word of a frame's last cell is not written for that frame,
+so ``buffer_egress_link`` is undefined after a read of a last cell (X in simulation) and must not
+be used.
 
 ``buffer_egress_avoid_valid`` is registered. It is high in cycle N+1 when, in cycle N, no bank was
 a candidate and the read bank had a cell ready, and ``buffer_egress_avoid_bank`` is then that read
 bank. The buffer does not see a write that waits, so the request can also come in a cycle in which
 no write was waiting. It only comes while every ready free cell sits in one bank.
+
+Read timing
+-----------
+
+The macros answer late in the cycle. These are the figures of the slow corner (1.08 V, 125 °C)
+from the PDK's Liberty tables, over their full range of input slew and output load:
+
+=============================== ===================== ============================
+cell                            arc                   delay
+=============================== ===================== ============================
+RM_IHPSG13_1P_1024x64           clock to read data    7.16 to 7.58 ns
+RM_IHPSG13_2P_1024x16           clock to read data    7.10 to 7.51 ns
+RM_IHPSG13_2P_1024x32           clock to read data    7.30 to 7.71 ns
+sg13g2_mux4_1                   data to output        0.22 ns unloaded, 1.55 ns at 0.3 pF
+sg13g2_buf_8                    input to output       0.08 ns unloaded, 1.40 ns at 0.3 pF
+=============================== ===================== ============================
+
+We register the output of the bank mux (``buffer_egress_data``) beside the macros. Without the
+register, the 512 data bits leave the mux about 8 ns into the 15.625 ns cycle. Each bit then has to
+reach 32 flops, the two prefetch slots of each of the 16 egress ports, which is 16,384 loads spread
+across the egress. A buffer stage costs about 0.5 ns at the slow corner, and a tree over several
+millimetres of macro array and port logic needs six to eight of them. We estimate about 2 ns of
+slack before placement, which the wires of a real floorplan can use up, on the widest group of paths
+in the block. With the register, the macro cycle holds the access, the bank mux and a setup (about
+9 ns), and the spread to the ports gets a cycle of its own. The cost is 512 flops. The egress takes
+the extra cycle back by loading a frame's first beat in the cycle its second cell arrives, so the
+time from a port's choice to its first beat is unchanged.
+
+The link word is not registered. It has 12 bits with 16 loads, the next-cell register of each port,
+and we estimate its path at about 11 ns. The other path that starts at a RAM output is the walker
+loop (link copy B, its depth mux, the walker's address mux and the read address setup of link copy
+B), at about 9 ns. These are estimates from the Liberty figures before placement. ``make synth``
+has not yet timed them.
 
 Free lists
 ----------
@@ -166,7 +196,8 @@ five FIFOs). They check:
 The unit testbench in ``dv/unit/cell_buffer`` builds both sizes and selects one with ``+cells``.
 Its model tracks the owner, data and link of every cell, the free count and the free cells of each
 bank. It checks every offered cell against ownership and the read bank, every read against the
-data and link written, and ``buffer_free_cells`` every cycle. Once every released cell has had
+link written (in the cycle after the read) and the data written (one cycle later), and
+``buffer_free_cells`` every cycle. Once every released cell has had
 time to return (the cells released plus 8 cycles), it also checks ready, the chosen bank and the
 avoid request exactly. Each test ends by releasing everything, refilling all NUM_CELLS cells with
 no reads, and checking that the buffer is full after exactly NUM_CELLS writes.

@@ -387,7 +387,7 @@ bind mlw_egress mlw_egress_checker #(
     .dequeue_grant              (dequeue_grant),
     .read_grant                 (read_grant),
     .read_port                  (read_port),
-    .return_valid               (return_valid),
-    .return_port                (return_port),
+    .return_valid               (data_valid),
+    .return_port                (data_port),
     .port_prefetch_cells        (port_prefetch_cells)
 );

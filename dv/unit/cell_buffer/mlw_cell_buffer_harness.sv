@@ -105,7 +105,12 @@ module mlw_cell_buffer_harness
 
   // EXPECTED OUTPUTS
   bit read_seen;
+  bit data_seen;
   cell_data_t expected_data;
+  bit data_next_valid;  // read made in the last cycle, its data due in the next
+  cell_data_t data_next;
+  bit read_now;
+  cell_data_t data_now;
   bit expected_link_valid;
   int unsigned expected_link;
   bit expected_avoid_known;
@@ -183,6 +188,9 @@ module mlw_cell_buffer_harness
     reclaim_deadline = 0;
     tie_pointer = 0;
     read_seen = 1'b0;
+    data_seen = 1'b0;
+    data_next_valid = 1'b0;
+    read_now = 1'b0;
     expected_avoid_known = 1'b1;
     expected_avoid = 1'b0;
     avoid_seen = 1'b0;
@@ -238,10 +246,10 @@ module mlw_cell_buffer_harness
     if (32'(buffer_free_cells) != model_free) begin
       fail($sformatf("free cells %0d, model %0d", buffer_free_cells, model_free));
     end
+    if (data_seen && buffer_egress_data !== expected_data) begin
+      fail("read data differs from the data written");
+    end
     if (read_seen) begin
-      if (buffer_egress_data !== expected_data) begin
-        fail("read data differs from the data written");
-      end
       if (expected_link_valid && 32'(buffer_egress_link) != expected_link) begin
         fail($sformatf("link %0d, model %0d", buffer_egress_link, expected_link));
       end
@@ -270,7 +278,8 @@ module mlw_cell_buffer_harness
     egress_buffer_read_valid = 1'b1;
     egress_buffer_read_cell = cell_id_t'(cell_number);
     read_seen = 1'b1;
-    expected_data = stored[cell_number];
+    read_now = 1'b1;
+    data_now = stored[cell_number];
     expected_link_valid = (link_of[cell_number] >= 0);
     expected_link = expected_link_valid ? 32'(link_of[cell_number]) : 0;
     reads++;
@@ -495,6 +504,16 @@ module mlw_cell_buffer_harness
     end
     avoid_seen = buffer_egress_avoid_valid;
     avoid_seen_bank = buffer_egress_avoid_bank;
+
+    // READ DATA PIPELINE
+    // The link shows in the cycle after a read and the data one cycle later.
+    if (data_next_valid) begin
+      data_seen = 1'b1;
+      expected_data = data_next;
+    end
+    data_next_valid = read_now;
+    data_next = data_now;
+    read_now = 1'b0;
     cycle++;
     @(negedge clk);
   endtask

@@ -36,6 +36,8 @@ module mlw_egress_buffer_model
   int frame_tail[NUM_CELLS];
   int unsigned bank_free[NUM_BANKS][$];
 
+  cell_data_t read_data_held;
+  logic read_previous;
   logic avoid_valid_previous = 1'b0;
   bank_id_t avoid_bank_previous = '0;
   int errors = 0;
@@ -142,10 +144,15 @@ module mlw_egress_buffer_model
       clear_cells();
       data <= junk_data();
       link <= '0;
+      read_previous <= 1'b0;
       avoid_valid <= 1'b0;
       avoid_bank <= '0;
       avoid_valid_previous = 1'b0;
     end else begin
+      // The link word shows in the cycle after the read and the data one cycle later.
+      data <= read_previous ? read_data_held : junk_data();
+      read_previous <= read_valid;
+
       // CELL READ
       if (read_valid) begin
         int   owner;
@@ -159,7 +166,7 @@ module mlw_egress_buffer_model
           model_error($sformatf(
                       "read of cell %0d in avoided bank %0d", read_cell, avoid_bank_previous));
         end
-        data <= cell_data[read_cell];
+        read_data_held <= cell_data[read_cell];
         link <= cell_link[read_cell];
         last_cell = (owner >= 0) && (frame_tail[owner] == int'(read_cell));
         if (release_valid != last_cell) begin
@@ -178,7 +185,6 @@ module mlw_egress_buffer_model
           end
         end
       end else begin
-        data <= junk_data();
         link <= cell_id_t'($urandom);
         if (release_valid) begin
           model_error("release without a cell read");
