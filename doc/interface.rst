@@ -114,10 +114,14 @@ inside a frame. A sink with a deeper FIFO may take beats faster than that and ca
 inside a frame. From its first beat on, every frame is delivered at no less than 1 Gb/s, so such a
 sink does not run empty inside a frame either. Line rate on a port holds with the eight-beat FIFO.
 When the next frame is already queued, the time from a frame's tlast to the next frame's first beat
-is about 9 cycles on a port that turns over alone and at most 24 cycles in most cases. When many
-ports turn over in the same cycle it grows by about two cycles for each port served first, because
-one dequeue and one read are made per cycle. Eight beats of FIFO and the preamble and inter-frame
-gap that the MAC sends after every frame cover 43 cycles.
+is about 9 cycles on a port that turns over alone. A port needs one dequeue and two cell reads
+before its first beat, and the block makes one dequeue and one cell read per cycle. When k ports
+turn over in the same cycle, the last of them therefore waits about 2k + 5 cycles (37 cycles for
+16 ports), and the gap stays within 24 cycles while about nine ports or fewer turn over together.
+A protected-class frame goes ahead of the other ports' frames in both, so it waits only for other
+protected-class frames and for refills that would otherwise run late. Eight beats of FIFO and the
+preamble and inter-frame gap that the MAC sends after every frame cover 43 cycles, so the longest
+gap does not cost line rate.
 
 ``egress_pause[p]`` stops port p from choosing a new frame. It never cuts a frame in progress. A
 frame that the port had already chosen when pause rose is sent in full.

@@ -68,6 +68,7 @@ module mlw_egress
   entry_id_t [NUM_PORTS-1:0] port_dequeue_entry;
   logic [NUM_PORTS-1:0] port_read_ready;
   logic [NUM_PORTS-1:0] port_read_urgent;
+  logic [NUM_PORTS-1:0] port_read_protected;
   logic [NUM_PORTS-1:0] port_read_late;
   cell_id_t [NUM_PORTS-1:0] port_read_cell;
   logic [NUM_PORTS-1:0] port_read_last;
@@ -88,6 +89,7 @@ module mlw_egress
   // READ-SLOT ARBITER
   logic [NUM_PORTS-1:0] read_request;
   logic [NUM_PORTS-1:0] read_late;
+  logic [NUM_PORTS-1:0] read_protected;
   logic [NUM_PORTS-1:0] read_urgent;
   logic read_grant_valid;
   logic [NUM_PORTS-1:0] read_grant;
@@ -129,6 +131,7 @@ module mlw_egress
         .response_frame  (queue_egress_response_frame),
         .read_ready      (port_read_ready[p]),
         .read_urgent     (port_read_urgent[p]),
+        .read_protected  (port_read_protected[p]),
         .read_late       (port_read_late[p]),
         .read_cell       (port_read_cell[p]),
         .read_last       (port_read_last[p]),
@@ -194,8 +197,9 @@ module mlw_egress
 
   // READ-SLOT ARBITER
   // The decision for cycle N is made in cycle N-1. A port whose next cell sits in the bank that
-  // the writer must have this cycle drops out of the decision. Three levels share one pointer:
-  // late refills, then the first two cells of a frame, then every other refill.
+  // the writer must have this cycle drops out of the decision. Four levels share one pointer:
+  // late refills, the first two cells of a protected-class frame, the first two cells of any
+  // other frame, then every other refill.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       read_request[p] = port_read_ready[p]
@@ -205,8 +209,18 @@ module mlw_egress
     end
   end
 
-  assign read_late   = read_request & port_read_late;
-  assign read_urgent = (read_late != '0) ? port_read_late : port_read_urgent;
+  assign read_late      = read_request & port_read_late;
+  assign read_protected = read_request & port_read_protected;
+
+  always_comb begin
+    if (read_late != '0) begin
+      read_urgent = read_late;
+    end else if (read_protected != '0) begin
+      read_urgent = read_protected;
+    end else begin
+      read_urgent = port_read_urgent;
+    end
+  end
 
   mlw_rr_arbiter #(
       .WIDTH(NUM_PORTS)

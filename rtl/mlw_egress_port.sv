@@ -33,6 +33,7 @@ module mlw_egress_port
     // CELL READ
     output logic read_ready,
     output logic read_urgent,
+    output logic read_protected,
     output logic read_late,
     output cell_id_t read_cell,
     output logic read_last,
@@ -64,6 +65,7 @@ module mlw_egress_port
 
   port_state_e state;
   queue_id_t pending_queue;
+  logic pending_protected;
   logic choosing;
   logic response_mine;
   logic frame_start;
@@ -114,8 +116,10 @@ module mlw_egress_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_queue <= '0;
+      pending_protected <= 1'b0;
     end else if (dequeue_grant) begin
       pending_queue <= dequeue_queue;
+      pending_protected <= dequeue_urgent;
     end
   end
 
@@ -154,6 +158,7 @@ module mlw_egress_port
   assign read_ready = next_valid || frame_start;
   assign read_cell = frame_start ? response_frame.frame : next_cell;
   assign read_urgent = frame_start || (urgent_left != '0);
+  assign read_protected = read_urgent && pending_protected;
   assign read_late = refill_late && !read_urgent;
   assign read_last = frame_start ? (response_frame.cells == frame_cells_t'(1))
       : (cells_left == frame_cells_t'(1));

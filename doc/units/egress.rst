@@ -68,24 +68,26 @@ The decision for the read in cycle N is made in cycle N-1 and presented from flo
 its next cell id, has cells left, holds fewer than two cells counting reads in flight, and its next
 cell is not in the bank named by ``buffer_egress_avoid_*`` in that cycle. The first cell id is the
 frame id from the dequeue answer, which makes the port a candidate in the answer cycle itself. Each
-later id is the link word returned with the previous cell, which is registered, so one port reads
-at most one cell every three cycles.
+later id is the link word of the previous cell. It arrives in the cycle after the read and is
+registered in the port, so one port reads at most one cell every three cycles. The cell data comes
+one cycle after the link word, from the buffer's read register.
 
-The candidates are served in three levels that share one round-robin pointer:
+The candidates are served in four levels that share one round-robin pointer:
 
 #. late refills (see below);
-#. the first two cells of a frame, whatever the class;
+#. the first two cells of a protected-class frame;
+#. the first two cells of any other frame;
 #. every other refill.
 
-One ``mlw_rr_arbiter`` does this. Its urgent input carries the late refills when there are any and
-the first-two-cells requests otherwise.
+One ``mlw_rr_arbiter`` does this. Its urgent input carries the highest level that has a request.
 
-The first two levels keep the choice-to-first-beat latency short, and the late level keeps a frame
+The middle levels keep the choice-to-first-beat latency short, and the late level keeps a frame
 that has started from running dry. A refill is late when the beats the port has fetched for the
 frame lead a line-rate pace by fewer than LATE_MARGIN beats. The pace starts at eight beats (the
 sink FIFO) on the frame's first beat and grows by exactly 125/512 beats per cycle, which is
 1 Gb/s at 64 MHz. LATE_MARGIN is ``(NUM_PORTS + 5) / 4 + 1`` beats (6 for 16 ports), enough
-line-rate time for one turn of the round robin plus the four-cycle read path. A port whose sink
+line-rate time for one turn of the round robin plus the five-cycle read path (decision, read, data
+register, prefetch slot, output beat). A port whose sink
 takes beats faster than line rate stays ahead of the pace, so its refills stay in the lowest
 level.
 
@@ -99,7 +101,8 @@ Prefetch and serializer
 
 Returned cells are written into the port's two prefetch slots in order. The serializer loads one
 beat per cycle into a registered output beat whenever the beat register is empty or being taken.
-The first beat of a frame waits until two cells are held, or one when the frame has one cell.
+The first beat of a frame waits until two cells are held, or one when the frame has one cell. It is
+loaded in the cycle in which the second cell arrives, so it appears as soon as both are held.
 Every beat but the last has tkeep all ones. The last beat is the beat where the frame's byte count
 runs out, and its tkeep is ``2^n - 1`` from the low three bits of the byte count (all ones for a
 multiple of eight). A slot is freed when its last beat is loaded, which is one cycle before that
@@ -118,11 +121,12 @@ Timing
 ------
 
 The deepest paths are the read-slot decision (prefetch count, next-cell bank compared with the
-avoided bank, the dequeue answer for a first cell, a 16-way two-level round robin, then a one-hot
-mux into the read flops) and the choice (queue state, deficit compare, class search, 16-way round
-robin, ``m_axis_tready`` for the tlast bypass). Neither goes through a RAM. The link word is
-registered before it is used, which costs one cycle per cell but keeps the link RAM output off the
-arbiter path.
+avoided bank, the dequeue answer for a first cell, the choice of level, a 16-way two-level round
+robin, then a one-hot mux into the read flops) and the choice (queue state, deficit compare, class
+search, 16-way round robin, ``m_axis_tready`` for the tlast bypass). Neither goes through a RAM. The
+link word is registered before it is used, which costs one cycle per cell but keeps the link RAM
+output off the arbiter path. The cell data arrives from a register in the buffer and only loads the
+prefetch slots.
 
 Measured latency
 ----------------
@@ -135,29 +139,37 @@ queued and the port was not paused. The table gives V16 figures from seeds 1 to 
 ===================================== ================= ========== =========
 measurement                           test              mean       max
 ===================================== ================= ========== =========
-choice to first beat, small build     egress_line_rate  8.5        12
-choice to first beat                  egress_line_rate  9.3        28
-tlast to next first beat              egress_line_rate  9.4        23
-tlast to next first beat              egress_burst      17.0       25
-protected frame, E to first beat      egress_priority   n/a        14
+choice to first beat, small build     egress_line_rate  8.6        12
+choice to first beat                  egress_line_rate  9.7        27
+tlast to next first beat              egress_line_rate  9.7        22
+tlast to next first beat              egress_burst      17.0       27
+protected frame, E to first beat      egress_priority   n/a        11
 protected frame, E to first beat      egress_line_rate  n/a        19
 ===================================== ================= ========== =========
 
 Without contention, a frame of two or more cells reaches its first beat 9 cycles after the tlast
 of the previous frame. The path is choice and grant in the tlast cycle, then the dequeue, the
-answer, the first read decision, the read, the data and link return, the second read decision, the
-read, the return, one cycle to note the held cell, and the output beat. E is the later of the
-cycle the queue shows the frame and the tlast of the frame then in transmission. The unit figure
-leaves out the ingress and replicator cycles that come before the append.
+answer with the first read decision, the read, the link return, the second read decision, the
+read, the link return, the data return with the load of the first beat, and the output beat. E is
+the later of the cycle the queue shows the frame and the tlast of the frame then in transmission.
+The unit figure leaves out the ingress and replicator cycles that come before the append.
 
 ``egress_burst`` gives every port the same two-cell frames with a sink that is always ready, so
-all ports turn over within a few cycles of each other. The 24-cycle figure of the interface
-specification (Egress streams) is then exceeded by one cycle in seed 6, and the test fails there.
-This is a limit of the interfaces, not of a queue. A port needs its dequeue and two reads before
-its first beat, and the queue manager takes one dequeue per cycle and the buffer one read per
-cycle. If k ports turn over in the same cycle, the last of them needs about 2k + 5 cycles. The
-gap stays inside what the eight-beat sink covers (8 beats plus the preamble and gap, about 43
-cycles), so line rate still holds.
+all ports turn over within a few cycles of each other. The 24-cycle figure is then exceeded in
+seeds 1 and 6 (26 and 27 cycles), where all ports start together just after reset, and the test
+fails there. Its own seed passes with a maximum of 20. This is a limit of the interfaces, not of
+the arbitration. A port needs its dequeue and two reads before its first beat, and the queue
+manager takes one dequeue per cycle and the buffer one read per cycle. If k ports turn over in the
+same cycle, the last of them needs about 2k + 5 cycles, 37 for 16 ports. The gap stays inside what
+the eight-beat sink covers (8 beats plus the preamble and gap, about 43 cycles), so line rate still
+holds.
+
+We tried two other orders among the first two cells of frames: second cells ahead of first cells,
+which finishes ports one after the other, and first cells ahead of second cells. On the design
+before the read data register, both raised the worst gap of ``egress_burst`` on its own seed (27
+and 28 cycles, against 21 with the plain round robin), so the round robin stays. The protected
+level does help the protected class. Over seeds 1 to 10 of ``egress_priority`` its worst latency
+after E went from 14 to 11 cycles.
 
 Tests
 -----
@@ -170,8 +182,13 @@ egress_random           random sinks, pause, pushouts and cancelled dequeues, av
                         head refresh bubbles, multicast, frames of 1 to 2,048 bytes
 egress_drr              all lower classes backlogged with different quanta; the shares of any
                         two classes differ by at most three rounds (bytes over quantum)
+egress_drr_rule         quanta of 2,048 to 3,072 bytes, frames mostly multiples of 512 bytes,
+                        lower-class backlogs switched on and off; every choice and the bytes
+                        per class against the DRR reference model
 egress_priority         protected frames into backlogged ports; no lower class chosen over an
-                        eligible protected frame, protected latency within 64 cycles of E
+                        eligible protected frame, protected latency within 64 cycles of E,
+                        tlast to next first beat within 43 cycles (what the eight-beat sink
+                        covers)
 egress_line_rate        eight-beat MAC sinks at 1 Gb/s; tvalid never low inside a frame while
                         tready is high, no underrun, tlast to next first beat within 24 cycles
 egress_pause            frequent pause toggles, heavy pushouts and cancellations
@@ -183,7 +200,16 @@ Every test checks frames byte for byte against the dequeue answers of its port, 
 queue, releases against the reads of the behavioral buffer, that every cell is free after the
 drain, and that every appended copy was sent or pushed out. The bound checker runs in all of them.
 
-Two one-line faults survive the present tests. Clearing the deficit of an empty class is not
-observed, because no test empties a class with a deficit left and then compares the shares. A
-deficit compare of ``<`` instead of ``<=`` is not observed either, because it only matters when a
-frame's bytes equal the deficit exactly.
+The DRR reference model (``mlw_egress_drr_pkg``) is written from the scheduling rule of the
+interface specification and the class order given under Choice above, not from the scheduler's
+RTL. It follows each port through the registered
+dequeue requests and answers and the queue state of the cycle before. It takes each choice as the
+rule makes it and keeps its own deficits, which it clears in every cycle in which a class has no
+frame. ``egress_drr_rule`` fails on the first choice that differs and on any class whose bytes differ
+from the bytes of the frames the rule chose, and prints each class's share of the port's bytes.
+It also fails when fewer than 20 choices kept the turn on a head frame of exactly the deficit, or
+fewer than 20 classes were refilled after an emptying cleared a deficit, because those are the cases
+that a strict compare and a missing clear get wrong. With each of these two faults applied to a
+copy of the scheduler, ``egress_drr_rule`` failed (the 8-port build chose class 1 where the rule
+served class 0 on a head of exactly its deficit, and the 16-port build chose class 1 where the rule
+served class 3 after class 1 had emptied with a deficit left), while ``egress_drr`` passed.

@@ -276,8 +276,8 @@ module mlw_egress_env
       return scenario.fixed_bytes;
     end
     if (scenario.size_step != 0 && $urandom_range(99) < 75) begin
-      return scenario.size_step * $urandom_range(
-          scenario.max_bytes / scenario.size_step, scenario.min_bytes / scenario.size_step);
+      return scenario.size_step * $urandom_range(scenario.max_bytes / scenario.size_step,
+                                                 scenario.min_bytes / scenario.size_step);
     end
     pick = $urandom_range(99);
     if (pick < 25) begin
@@ -387,7 +387,9 @@ module mlw_egress_env
     end else begin
       if (generating && scenario.toggle_cycles != 0) begin
         for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-          if (queue_class(q) != PROTECTED_CLASS && $urandom_range(scenario.toggle_cycles - 1) == 0) begin
+          bit flip;
+          flip = ($urandom_range(scenario.toggle_cycles - 1) == 0);
+          if (flip && queue_class(q) != PROTECTED_CLASS) begin
             backlog_target[q] = (backlog_target[q] == 0) ? scenario.backlog : 0;
           end
         end
@@ -576,7 +578,7 @@ module mlw_egress_env
       end
 
       if (queue_egress_response_valid && queue_egress_response_queue < NUM_QUEUES
-          && queue_class(queue_egress_response_queue) != PROTECTED_CLASS) begin
+          && int'(queue_egress_response_queue % NUM_CLASSES) != PROTECTED_CLASS) begin
         int unsigned p;
         p = queue_port(queue_egress_response_queue);
         if (queue_egress_response_done) begin
@@ -633,7 +635,7 @@ module mlw_egress_env
             if (gap > gap_max) begin
               gap_max = gap;
             end
-            if (scenario.check_gap && gap > GAP_BOUND) begin
+            if (scenario.check_gap && gap > scenario.gap_bound) begin
               fail($sformatf("port %0d waited %0d cycles from tlast to the next first beat", p, gap
                    ));
             end
@@ -806,8 +808,13 @@ module mlw_egress_env
           fewest_visits = drr_model[p].visits[c];
         end
         if (drr_model[p].sent_bytes[c] != drr_model[p].rule_bytes[c]) begin
-          fail($sformatf("port %0d class %0d sent %0d bytes where the DRR rule sends %0d", p, c,
-                         drr_model[p].sent_bytes[c], drr_model[p].rule_bytes[c]));
+          fail($sformatf(
+               "port %0d class %0d sent %0d bytes where the DRR rule sends %0d",
+               p,
+               c,
+               drr_model[p].sent_bytes[c],
+               drr_model[p].rule_bytes[c]
+               ));
         end
       end
       exact_fits += drr_model[p].exact_fits;
@@ -826,8 +833,12 @@ module mlw_egress_env
     $display("env %0dx%0d DRR rule: %0d exact fits and %0d refills after a reset deficit",
              NUM_PORTS, NUM_CLASSES, exact_fits, refills);
     if (DRR_CLASSES >= 2 && (exact_fits < DRR_MIN_EVENTS || refills < DRR_MIN_EVENTS)) begin
-      fail($sformatf("only %0d exact fits and %0d refills, fewer than %0d each", exact_fits,
-                     refills, DRR_MIN_EVENTS));
+      fail($sformatf(
+           "only %0d exact fits and %0d refills, fewer than %0d each",
+           exact_fits,
+           refills,
+           DRR_MIN_EVENTS
+           ));
     end
   endfunction
 
@@ -877,8 +888,8 @@ module mlw_egress_env
       share_bytes[q] = 0;
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      sent_bytes[p]   = 0;
-      sent_frames[p]  = 0;
+      sent_bytes[p] = 0;
+      sent_frames[p] = 0;
       backlog_lost[p] = 1'b0;
       drr_model[p] = new(DRR_CLASSES);
       drr_backlogged[p] = new[DRR_CLASSES];

@@ -31,6 +31,7 @@ package mlw_egress_tb_pkg;
     bit         near_quanta;          // quanta of 2,048 to 3,072 bytes, multiples of 512
     bit         check_shares;
     bit         check_gap;
+    int         gap_bound;            // cycles from tlast to the next first beat
     bit         check_protected;
     bit         check_drr;
   } scenario_t;
@@ -52,6 +53,7 @@ package mlw_egress_tb_pkg;
 
   // PROTECTED-CLASS AND GAP BOUNDS
   localparam int unsigned GAP_BOUND = 24;
+  localparam int unsigned SINK_GAP_BOUND = 43;  // eight beats, preamble and gap at line rate
   localparam int unsigned PROTECTED_BOUND = 64;
   localparam real SHARE_BOUND = 3.0;  // rounds, for quanta of at least one maximum frame
 
@@ -97,6 +99,7 @@ package mlw_egress_tb_pkg;
     s.check_drr = 1'b0;
     s.check_shares = 1'b0;
     s.check_gap = 1'b0;
+    s.gap_bound = GAP_BOUND;
     s.check_protected = 1'b0;
     case (name)
       "egress_smoke": begin
@@ -146,6 +149,8 @@ package mlw_egress_tb_pkg;
         s.avoid_percent = 5;
         s.protected_per_mille = 4;
         s.check_protected = 1'b1;
+        s.check_gap = 1'b1;
+        s.gap_bound = SINK_GAP_BOUND;
       end
       "egress_line_rate": begin
         s.cycles = 60000;
