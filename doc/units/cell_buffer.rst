@@ -88,10 +88,10 @@ We register the output of the bank mux (``buffer_egress_data``) beside the macro
 register, the 512 data bits leave the mux about 8 ns into the 15.625 ns cycle. Each bit then has to
 reach 32 flops, the two prefetch slots of each of the 16 egress ports, which is 16,384 loads spread
 across the egress. A buffer stage costs about 0.5 ns at the slow corner, and a tree over several
-millimetres of macro array and port logic needs six to eight of them. We estimate about 2 ns of
-slack before placement, which the wires of a real floorplan can use up, on the widest group of paths
-in the block. With the register, the macro cycle holds the access, the bank mux and a setup (about
-9 ns), and the spread to the ports gets a cycle of its own. The cost is 512 flops. The egress takes
+millimetres of macro array and port logic needs six to eight of them. That leaves about 2 ns of
+slack before placement on the widest group of paths in the block, and the wires of a real
+floorplan can take all of it. With the register, the macro cycle holds the access, the bank mux and
+a setup (about 9 ns), and the spread to the ports gets a cycle of its own. The cost is 512 flops. The egress takes
 the extra cycle back by loading a frame's first beat in the cycle its second cell arrives, so the
 time from a port's choice to its first beat is unchanged.
 
@@ -147,20 +147,30 @@ Chain FIFO depth
 
 The chain FIFO holds NUM_CELLS entries. Chains hold disjoint sets of cells and every chain holds at
 least one, so the FIFO never holds more chains than the buffer has cells, and it cannot overflow
-whatever the traffic. The checker asserts the bound.
+whatever the traffic. The checker asserts the bound. At full size this costs three more
+RM_IHPSG13_2P_1024x32 macros than a 1,024-entry FIFO would.
 
-A depth of NUM_CELLS/4 is not enough, and no pause threshold makes it enough, because only pushouts
-can be held. Egress releases and partial chains from the write slot always enter. For example, 64
-pushouts of 32-cell frames put 2,048 cells into the FIFO within 64 cycles, and the walker needs
-2,048 cycles for them. Meanwhile the egress can release about one single-cell frame a cycle, so
-close to 2,000 chains queue behind the long ones. We therefore size the FIFO by the bound. At full
-size this costs three more RM_IHPSG13_2P_1024x32 macros than a 1,024-entry FIFO would.
+We keep this depth instead of a smaller FIFO that pauses releases when it fills, because only
+pushout releases can be paused:
+
+* an egress release never waits, so the reader is never stalled,
+* a partial chain from a frame dropped in the write slot has its cells written already and nowhere
+  else to go.
+
+Together these two bring up to two cells a cycle, and the walker returns one. Take single-cell
+frames leaving at one a cycle into sinks faster than line rate, which the specification allows,
+while frames of 31 cells are cut at their last cell in the write slot. Chains then arrive about
+twice as fast as the walker retires them, because the walker spends half its cycles inside the
+long partial chains. The chain count rises for as long as there are cells to release, and the cell
+count is the only bound we can give it. A smaller FIFO would
+therefore have to stall a source that must not wait. We did not run the use cases with a smaller
+FIFO, since this case rules it out whatever they show.
 
 ``buffer_queue_chain_pause`` is high while the FIFO holds NUM_CELLS - 16 chains or more (4,080 at
 full size), or half its depth in builds of fewer than 64 cells (16 in the small build). It is a
-comparator on the registered count. Overflow does not
-depend on it. By the bound above it can only rise when nearly every cell sits in the FIFO as a
-single-cell chain, so normal traffic at full size never sees it.
+comparator on the registered count, and the release pipeline holds pushout releases while it is
+high. Overflow does not depend on it. By the bound above it can only rise when nearly every cell
+sits in the FIFO as a single-cell chain, so normal traffic at full size never sees it.
 
 Forwarding
 ----------
