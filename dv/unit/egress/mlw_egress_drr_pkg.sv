@@ -1,9 +1,6 @@
 package mlw_egress_drr_pkg;
 
-  // Deficit round robin over the lower classes of one port, as the specification states it: the
-  // class holding the turn sends while its head frame fits its deficit, the turn then moves in
-  // class order to the next class with a frame, which gains one quantum, and an empty class has no
-  // deficit.
+  // Deficit round robin over the lower classes of one port, written from the specification
   class mlw_egress_drr_model;
     int unsigned classes;
     longint quantum[];
