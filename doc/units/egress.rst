@@ -210,6 +210,9 @@ from the bytes of the frames the rule chose, and prints each class's share of th
 It also fails when fewer than 20 choices kept the turn on a head frame of exactly the deficit, or
 fewer than 20 classes were refilled after an emptying cleared a deficit, because those are the cases
 that a strict compare and a missing clear get wrong. With each of these two faults applied to a
-copy of the scheduler, ``egress_drr_rule`` failed (the 8-port build chose class 1 where the rule
-served class 0 on a head of exactly its deficit, and the 16-port build chose class 1 where the rule
-served class 3 after class 1 had emptied with a deficit left), while ``egress_drr`` passed.
+copy of the scheduler, ``egress_drr_rule`` failed on its own seed, while ``egress_drr`` passed:
+
+* with ``<``, the 8-port build passed the turn from class 0 on a 1,024-byte head with a deficit of
+  exactly 1,024 bytes, where the rule sends it,
+* without the clear, the 8-port build kept the turn on class 1 with the deficit it had before it
+  emptied, where the rule had cleared that deficit and moved on to class 2.
