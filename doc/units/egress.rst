@@ -87,9 +87,8 @@ frame lead a line-rate pace by fewer than LATE_MARGIN beats. The pace starts at 
 sink FIFO) on the frame's first beat and grows by exactly 125/512 beats per cycle, which is
 1 Gb/s at 64 MHz. LATE_MARGIN is ``(NUM_PORTS + 5) / 4 + 1`` beats (6 for 16 ports), enough
 line-rate time for one turn of the round robin plus the five-cycle read path (decision, read, data
-register, prefetch slot, output beat). A port whose sink
-takes beats faster than line rate stays ahead of the pace, so its refills stay in the lowest
-level.
+register, prefetch slot, output beat). A port whose sink takes beats faster than line rate stays
+ahead of the pace, so its refills stay in the lowest level.
 
 We added the late level because the first unit runs showed the two-level order was not enough. When
 all 16 ports start frames together, 30 first-cell reads can sit ahead of a refill. The refill of a
@@ -202,14 +201,14 @@ drain, and that every appended copy was sent or pushed out. The bound checker ru
 
 The DRR reference model (``mlw_egress_drr_pkg``) is written from the scheduling rule of the
 interface specification and the class order given under Choice above, not from the scheduler's
-RTL. It follows each port through the registered
-dequeue requests and answers and the queue state of the cycle before. It takes each choice as the
-rule makes it and keeps its own deficits, which it clears in every cycle in which a class has no
-frame. ``egress_drr_rule`` fails on the first choice that differs and on any class whose bytes differ
-from the bytes of the frames the rule chose, and prints each class's share of the port's bytes.
-It also fails when fewer than 20 choices kept the turn on a head frame of exactly the deficit, or
-fewer than 20 classes were refilled after an emptying cleared a deficit, because those are the cases
-that a strict compare and a missing clear get wrong. With each of these two faults applied to a
+RTL. It follows each port through the registered dequeue requests and answers and the queue state
+of the cycle before. It takes each choice as the rule makes it and keeps its own deficits, which it
+clears in every cycle in which a class has no frame. ``egress_drr_rule`` fails on the first choice
+that differs and on any class whose bytes differ from the bytes of the frames the rule chose, and
+prints each class's share of the port's bytes. It also fails when fewer than 20 choices kept the
+turn on a head frame of exactly the deficit, or fewer than 20 classes were refilled after an
+emptying cleared a deficit, because those are the cases that a strict compare and a missing clear
+get wrong. With each of these two faults applied to a
 copy of the scheduler, ``egress_drr_rule`` failed on its own seed, while ``egress_drr`` passed:
 
 * with ``<``, the 8-port build passed the turn from class 0 on a 1,024-byte head with a deficit of
