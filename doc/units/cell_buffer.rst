@@ -89,11 +89,11 @@ register, the 512 data bits leave the mux about 8 ns into the 15.625 ns cycle. E
 reach 32 flops, the two prefetch slots of each of the 16 egress ports, which is 16,384 loads spread
 across the egress. A buffer stage costs about 0.5 ns at the slow corner, and a tree over several
 millimetres of macro array and port logic needs six to eight of them. That leaves about 2 ns of
-slack before placement on the widest group of paths in the block, and the wires of a real
-floorplan can take all of it. With the register, the macro cycle holds the access, the bank mux and
-a setup (about 9 ns), and the spread to the ports gets a cycle of its own. The cost is 512 flops. The egress takes
-the extra cycle back by loading a frame's first beat in the cycle its second cell arrives, so the
-time from a port's choice to its first beat is unchanged.
+slack before placement on the widest group of paths in the block, and the wires of a real floorplan
+can take all of it. With the register, the macro cycle holds the access, the bank mux and a setup
+(about 9 ns), and the spread to the ports gets a cycle of its own. The cost is 512 flops. The egress
+takes the extra cycle back by loading a frame's first beat in the cycle its second cell arrives, so
+the time from a port's choice to its first beat is unchanged.
 
 The link word is not registered. It has 12 bits with 16 loads, the next-cell register of each port,
 and we estimate its path at about 11 ns. The other path that starts at a RAM output is the walker
@@ -160,11 +160,11 @@ pushout releases can be paused:
 Together these two bring up to two cells a cycle, and the walker returns one. Take single-cell
 frames leaving at one a cycle into sinks faster than line rate, which the specification allows,
 while frames of 31 cells are cut at their last cell in the write slot. Chains then arrive about
-twice as fast as the walker retires them, because the walker spends half its cycles inside the
-long partial chains. The chain count rises for as long as there are cells to release, and the cell
-count is the only bound we can give it. A smaller FIFO would
-therefore have to stall a source that must not wait. We did not run the use cases with a smaller
-FIFO, since this case rules it out whatever they show.
+twice as fast as the walker retires them, because the walker spends half its cycles inside the long
+partial chains. The chain count rises for as long as there are cells to release, and the cell count
+is the only bound we can give it. A smaller FIFO would therefore have to stall a source that must
+not wait. We did not run the use cases with a smaller FIFO, since this case rules it out whatever
+they show.
 
 ``buffer_queue_chain_pause`` is high while the FIFO holds NUM_CELLS - 16 chains or more (4,080 at
 full size), or half its depth in builds of fewer than 64 cells (16 in the small build). It is a
