@@ -19,9 +19,9 @@ Proofs
 An unbounded proof is a k-induction with smtbmc, of depth 4 for the Max proofs and 3 for the
 others. A bounded proof (BMC) checks every trace of the stated number of cycles from reset, so a
 depth of 12 is the reset cycle and 11 cycles of traffic. A cover run passes when every cover is
-reached within its depth, and it checks the assertions along the way. The run times were taken from one
-``make formal`` on a shared 8-core machine under heavy load from other builds, with all proofs in
-parallel.
+reached within its depth. Assertions are not checked in a cover run. The run times of the unit
+proofs were taken from one ``make formal`` on a shared 8-core machine under heavy load from other
+builds, with all proofs in parallel.
 
 ============================ ================ ============================================ =============== ========== ====== ========
 proof                        unit, size       properties                                   engine          depth      result time (s)
@@ -53,10 +53,16 @@ proof                        unit, size       properties                        
                              queues, 32       back-to-back pushouts on one queue, append
                              entries          to a queue emptied in the same cycle
                                               (covers)
+``mlw_tm_depth14``           top level, small cell conservation and no cell in two places  abc bmc3        14         pass   144 (80)
+                             build            across the block (see Block level)
+``mlw_tm_cover``             top level, small cell write, append, pushout, read, last read smtbmc yices    cover, 14  pass   117 (53)
+                             build            of a frame, released chain (covers)
 ============================ ================ ============================================ =============== ========== ====== ========
 
-The whole run took 373 s. Run one at a time on the same machine, the bounded cell buffer runs took
-about 100 s each, the tracker 30 s and the tree 46 s.
+The unit proofs took 373 s together. Run one at a time on the same machine, the bounded cell buffer
+runs took about 100 s each, the tracker 30 s and the tree 46 s. The block-level rows come from
+``make formal PROOF=mlw_tm_depth14`` and ``make formal PROOF=mlw_tm_cover``, run side by side on
+the same machine under similar load, and give the wall time with the process time in parentheses.
 
 Max tracker
 -----------
@@ -128,6 +134,85 @@ and carries 1 to 32 cells. Frame records and egress releases are tied off, so th
 sees only pushed-out copies. The shadow keeps, for every entry, whether it is queued and in which
 queue, and the frame count of every queue.
 
+Block level
+-----------
+
+The block proof takes ``mlw_tm`` as built for the small build, with every unit in it, and drives
+its ports. Beat data is tied to zero and ``m_axis_tdata`` and ``prdata`` are left open, so the
+staging data, the data banks, the serializer data and the statistics counters fall out of the
+model. Nothing else is cut or abstracted, and the data path has no property of its own here.
+Reset is low in the first cycle only, and the block leaves it after the third edge as specified.
+
+The ports are free inputs under these rules:
+
+* a beat offered while ``s_axis_tready`` is low stays offered, with tkeep, tlast and tuser
+  unchanged, until it is taken. Otherwise tvalid, tkeep, tlast and tuser are free, so frames of
+  any length and class, multicast frames and all three ingress errors are included;
+* ``m_axis_tready`` and ``egress_pause`` are free;
+* an APB setup phase is followed by an access phase that holds psel, penable, paddr, pwrite and
+  pwdata until pready;
+* a write to RESERVE or CLASS_LIMIT carries at most NUM_CELLS (32) in its field. Every other
+  access is free, writes to CONTROL and QUANTUM included.
+
+The harness follows every cell write, link and released chain in a shadow. Every cell in use
+carries the id of its frame, and each frame id has a state (open or complete), a size and a last
+cell. The places of the requirements are defined from the shadow and the signals of the block:
+
+=============== ================================================== =========================================
+place           cells                                              signals that own them
+=============== ================================================== =========================================
+free            in no frame: bank free lists, walker, chain FIFO   ``buffer_free_cells``, the offered cell
+                                                                   ``buffer_ingress_cell_s1``, the returned
+                                                                   cell ``walker_free_cell``
+assembling      of the frame open on an ingress port               ``frame_cells``, ``frame_head`` and
+                                                                   ``frame_tail`` of each ingress port, the
+                                                                   written cell and its link
+queued          of a complete frame that no egress port reads,     ``queue_head``, ``queue_buffer_chain``
+                wherever its copies wait (replicator, queue or
+                release pipeline)
+egressing       of a frame that an egress port reads, from the     ``cells_left`` and ``frame_id`` of each
+                dequeue answer until its last cell is read         egress port, ``egress_buffer_read_cell``
+=============== ================================================== =========================================
+
+A multicast frame is one owner however many copies it has, because its cells are shared by
+reference count. The properties are:
+
+* conservation: ``buffer_free_cells`` equals the number of cells that are in no frame, and every
+  cell in use belongs to an open or a complete frame. The four places are disjoint by definition,
+  so free, assembling, queued and egressing cells sum to NUM_CELLS;
+* the offered cell is in range and in no frame, and the walker returns only cells in no frame;
+* a first cell is written only on a port with no open frame, and any other cell links behind the
+  last cell of the open frame of its own port;
+* the frame count, head and tail that the ingress keeps for each port match the open frame, and two
+  ports never have the same open frame;
+* every valid queue head names a complete frame with its recorded number of cells;
+* an egress port that is reading holds a complete frame, and every cell read is in use and belongs
+  to the frame named with the read;
+* a dropped partial chain is exactly the open frame of the slot's port, a released chain is exactly
+  a complete frame (head, size and tail), and the two chains of one cycle name different frames.
+
+The proof is a BMC of depth 14, the reset cycle and 13 cycles after it. The first cell is written
+in step 6, so a trace can carry a frame from ingress to release, but not to the reuse of a
+released cell or to a dropped partial frame. The cover run ``mlw_tm_cover`` shows the events reached within
+the depth: a cell write in step 6, a queue append in step 8, a pushout in step 10, a cell read and
+the last read of a frame in step 12, and a released chain in step 13.
+
+The depth is set by the CI time limit. Each step costs about as much as all the steps before it,
+and about half of the process time goes to building the bit-level model. At depth 14, abc bmc3
+took 84 s of process time, smtbmc with bitwuzla about 100 s, and smtbmc with yices and btormc
+more. Under the heavy load described above, one bitwuzla run of depth 14 passed in 315 s and two
+others ran out of time in the last step, so the proof uses abc bmc3. Depth 15 passed with bitwuzla
+in 682 s (222 s of process time), which is over ``FORMAL_TIMEOUT``, so it is not part of
+``make formal``.
+
+The proof is not inductive. An induction step starts from any state that satisfies the
+assertions, and the shadow says nothing about the state the block keeps in its RAMs. To close, it
+would need lemmas that the free FIFOs and the chain FIFO hold exactly the cells in no frame, that
+the link copies chain every frame in write order, that every entry of the entry RAMs and the
+replicator FIFOs names a complete frame, and that the release counts equal the copies still
+outstanding. We did not write them. A k-induction of depth 3 with the same harness fails its
+step on ``a_free_count`` and ``a_read_owned`` from such unreachable states.
+
 What the proofs leave out
 -------------------------
 
@@ -142,8 +227,10 @@ What the proofs leave out
 * The Max proofs take the keys as free inputs. That the admission engine computes each key as
   specified is left to the admission unit tests.
 * Reset is applied only in the first cycle. Reset under traffic is left to simulation.
-* Block-level cell conservation on the small build was not attempted, because the cell buffer
-  alone already limits the bounded depth to 12 cycles.
+* The block proof is bounded at 14 cycles, which reach neither the reuse of a released cell nor a
+  partial chain dropped by the ingress. Only queue heads and the frames in the egress readers are
+  checked against the shadow. Entries behind a head and frames waiting in the replicator are not.
+  Longer traces are left to simulation, where the same properties run at every size.
 
 Simulation counterparts
 -----------------------
@@ -160,6 +247,7 @@ checker                                bound to                unit tests that l
 ``mlw_max_tracker_properties``         ``mlw_max_tracker``     admission (V16 and small builds)
 ``mlw_max_tree_properties``            ``mlw_max_tree``        admission (V8 build)
 ``mlw_queue_manager_properties``       ``mlw_queue_manager``   queue manager
+``mlw_tm_ownership_checker``           ``mlw_tm``              none, every top-level test instead
 ====================================== ======================= ==================================
 
 The checkers guard every check that spans two cycles with a flag cleared by reset, because a reset
