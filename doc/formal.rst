@@ -4,10 +4,10 @@ Mallow-TM formal verification
 We prove the invariants that simulation finds hardest to break on purpose: exclusive ownership of
 cells and queue entries, conservation of cells and entries, progress of the reclaim walker, and the
 staleness bound of the Max tracker. Each proof has a harness in ``formal/`` that instantiates one
-unit at a small size, drives its inputs freely under the rules below, and states the properties as
-immediate assertions, assumptions and covers, because the Yosys SystemVerilog front end takes no
-sequence operators. The same properties are written as concurrent assertions in bound checkers, so
-the Verilator unit tests check them on every run.
+unit, or the whole block, at a small size, drives its inputs freely under the rules below, and
+states the properties as immediate assertions, assumptions and covers, because the Yosys
+SystemVerilog front end takes no sequence operators. The same properties are written as concurrent assertions in bound checkers, so
+the Verilator unit and top-level tests check them on every run.
 
 Sizes follow the small build (4 ports, 2 classes, 8 queues, 32 cells and entries), except for the
 maximum tree, which is proved at the V8 size of 64 queues, and one cell buffer run at 8 cells that
@@ -63,6 +63,8 @@ The unit proofs took 373 s together. Run one at a time on the same machine, the 
 runs took about 100 s each, the tracker 30 s and the tree 46 s. The block-level rows come from
 ``make formal PROOF=mlw_tm_depth14`` and ``make formal PROOF=mlw_tm_cover``, run side by side on
 the same machine under similar load, and give the wall time with the process time in parentheses.
+A later ``make formal JOBS=2`` passed all twelve proofs in 480 s, with 107 s for ``mlw_tm_depth14``
+and 84 s for ``mlw_tm_cover``.
 
 Max tracker
 -----------
@@ -147,7 +149,8 @@ The ports are free inputs under these rules:
 
 * a beat offered while ``s_axis_tready`` is low stays offered, with tkeep, tlast and tuser
   unchanged, until it is taken. Otherwise tvalid, tkeep, tlast and tuser are free, so frames of
-  any length and class, multicast frames and all three ingress errors are included;
+  every class, multicast frames and keep and destination errors are included. A length error
+  needs more beats than the depth allows;
 * ``m_axis_tready`` and ``egress_pause`` are free;
 * an APB setup phase is followed by an access phase that holds psel, penable, paddr, pwrite and
   pwdata until pready;
@@ -192,8 +195,8 @@ reference count. The properties are:
   a complete frame (head, size and tail), and the two chains of one cycle name different frames.
 
 The proof is a BMC of depth 14, the reset cycle and 13 cycles after it. The first cell is written
-in step 6, so a trace can carry a frame from ingress to release, but not to the reuse of a
-released cell or to a dropped partial frame. The cover run ``mlw_tm_cover`` shows the events reached within
+in step 6, so a trace can carry a frame from ingress to release, but not on to the walker or to
+a dropped partial frame. The cover run ``mlw_tm_cover`` shows the events reached within
 the depth: a cell write in step 6, a queue append in step 8, a pushout in step 10, a cell read and
 the last read of a frame in step 12, and a released chain in step 13.
 
@@ -227,10 +230,11 @@ What the proofs leave out
 * The Max proofs take the keys as free inputs. That the admission engine computes each key as
   specified is left to the admission unit tests.
 * Reset is applied only in the first cycle. Reset under traffic is left to simulation.
-* The block proof is bounded at 14 cycles, which reach neither the reuse of a released cell nor a
-  partial chain dropped by the ingress. Only queue heads and the frames in the egress readers are
-  checked against the shadow. Entries behind a head and frames waiting in the replicator are not.
-  Longer traces are left to simulation, where the same properties run at every size.
+* The block proof is bounded at 14 cycles, which reach neither the walker returning a released
+  cell nor a partial chain dropped by the ingress, so the checks on both hold vacuously there.
+  Only queue heads and the frames in the egress readers are checked against the shadow. Entries
+  behind a head and frames waiting in the replicator are not. Longer traces are left to
+  simulation, where the same properties run at every size.
 
 Simulation counterparts
 -----------------------
@@ -238,7 +242,8 @@ Simulation counterparts
 Each property is also a concurrent assertion in a checker bound to its unit. The checkers keep
 their own shadows and hold at every size. The cell buffer checker finds the cells of a released
 chain by walking the links the testbench wrote, and checks the return bound of NUM_CELLS + 1 cycles
-on the last cell of every chain.
+on the last cell of every chain. The block checker keeps running totals of the places instead of
+counting cells every cycle, so it stays cheap at 4,096 cells.
 
 ====================================== ======================= ==================================
 checker                                bound to                unit tests that list it

@@ -54,7 +54,8 @@ module mlw_tm_ownership_checker
   /* verilator lint_on PROCASSINIT */
 
   // EGRESS READERS
-  // A port owns its frame from the dequeue answer until its last cell is read.
+  // A port owns its frame from the dequeue answer until its last cell is read. The port state
+  // is reached by name from the bound top, because the bind cannot build a per-port array.
   logic [NUM_PORTS-1:0] port_reading;
   address_t [NUM_PORTS-1:0] port_frame;
 
