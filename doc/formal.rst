@@ -198,7 +198,9 @@ The proof is a BMC of depth 14, the reset cycle and 13 cycles after it. The firs
 in step 6, so a trace can carry a frame from ingress to release, but not on to the walker or to
 a dropped partial frame. The cover run ``mlw_tm_cover`` shows the events reached within
 the depth: a cell write in step 6, a queue append in step 8, a pushout in step 10, a cell read and
-the last read of a frame in step 12, and a released chain in step 13.
+the last read of a frame in step 12, and a released chain in step 13. With a fault planted in a
+copy of the release pipeline, which names one cell too many in every released chain, the proof
+fails ``a_queue_chain`` in step 13.
 
 The depth is set by the CI time limit. Each step costs about as much as all the steps before it,
 and about half of the process time goes to building the bit-level model. At depth 14, abc bmc3
