@@ -65,7 +65,6 @@ module mlw_multicast_harness
   int ingress_peak[NUM_PORTS];
   int egress_peak[NUM_PORTS];
   int stall_peak[NUM_PORTS];
-  int unused_stall[NUM_PORTS];
   longint watchdog_limit;
   mlw_multicast_source source;
   int seed;
@@ -98,110 +97,32 @@ module mlw_multicast_harness
 
   assign in_reset = !rst_n || reset_edges < 3;
 
-  // PORTS
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    mlw_ingress_mac #(
-        .NUM_PORTS (NUM_PORTS),
-        .CLASS_BITS(CLASS_BITS)
-    ) u_ingress_mac (
-        .clk(clk),
-        .port(p),
-        .rst_n(rst_n),
-        .enable(traffic_enable),
-        .cycle(cycle),
-        .idle(ingress_idle[p]),
-        .peak_fill(ingress_peak[p]),
-        .tvalid(s_axis_tvalid[p]),
-        .tready(s_axis_tready[p]),
-        .tdata(s_axis_tdata[p]),
-        .tkeep(s_axis_tkeep[p]),
-        .tlast(s_axis_tlast[p]),
-        .tuser(s_axis_tuser[p])
-    );
-
-    mlw_ingress_monitor #(
-        .NUM_PORTS (NUM_PORTS),
-        .CLASS_BITS(CLASS_BITS)
-    ) u_ingress_monitor (
-        .clk(clk),
-        .port(p),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(s_axis_tvalid[p]),
-        .tready(s_axis_tready[p]),
-        .tdata(s_axis_tdata[p]),
-        .tkeep(s_axis_tkeep[p]),
-        .tlast(s_axis_tlast[p]),
-        .tuser(s_axis_tuser[p])
-    );
-
-    mlw_axis_checker #(
-        .USER_W(TUSER_W),
-        .BLOCK_IS_MASTER(1'b0)
-    ) u_ingress_checker (
-        .clk(clk),
-        .port(p),
-        .rst_n(rst_n),
-        .in_reset(in_reset),
-        .armed(armed),
-        .cycle(cycle),
-        .tvalid(s_axis_tvalid[p]),
-        .tready(s_axis_tready[p]),
-        .tdata(s_axis_tdata[p]),
-        .tkeep(s_axis_tkeep[p]),
-        .tlast(s_axis_tlast[p]),
-        .tuser(s_axis_tuser[p]),
-        .peak_stall(stall_peak[p])
-    );
-
-    mlw_egress_mac u_egress_mac (
-        .clk(clk),
-        .port(p),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(m_axis_tvalid[p]),
-        .tready(m_axis_tready[p]),
-        .tkeep(m_axis_tkeep[p]),
-        .tlast(m_axis_tlast[p]),
-        .peak_fill(egress_peak[p])
-    );
-
-    mlw_egress_monitor u_egress_monitor (
-        .clk(clk),
-        .port(p),
-        .rst_n(rst_n),
-        .cycle(cycle),
-        .tvalid(m_axis_tvalid[p]),
-        .tready(m_axis_tready[p]),
-        .tdata(m_axis_tdata[p]),
-        .tkeep(m_axis_tkeep[p]),
-        .tlast(m_axis_tlast[p])
-    );
-
-    mlw_axis_checker #(
-        .USER_W(1),
-        .BLOCK_IS_MASTER(1'b1)
-    ) u_egress_checker (
-        .clk(clk),
-        .port(p),
-        .rst_n(rst_n),
-        .in_reset(in_reset),
-        .armed(armed),
-        .cycle(cycle),
-        .tvalid(m_axis_tvalid[p]),
-        .tready(m_axis_tready[p]),
-        .tdata(m_axis_tdata[p]),
-        .tkeep(m_axis_tkeep[p]),
-        .tlast(m_axis_tlast[p]),
-        .tuser(1'b0),
-        .peak_stall(unused_stall[p])
-    );
-  end
-
-  // APB
-  mlw_apb_master u_apb (
+  // PORTS AND APB
+  mlw_tb_ports #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_ports (
       .clk(clk),
+      .rst_n(rst_n),
+      .in_reset(in_reset),
+      .armed(armed),
       .cycle(cycle),
+      .traffic_enable(traffic_enable),
+      .ingress_idle(ingress_idle),
+      .ingress_peak(ingress_peak),
+      .egress_peak(egress_peak),
+      .stall_peak(stall_peak),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tkeep(s_axis_tkeep),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tuser(s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -210,22 +131,6 @@ module mlw_multicast_harness
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr)
-  );
-
-  mlw_apb_checker u_apb_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(pwrite),
-      .paddr(paddr),
-      .pwdata(pwdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .prdata(prdata)
   );
 
   assign egress_pause = pause_directed;
@@ -269,39 +174,10 @@ module mlw_multicast_harness
 
   always @(posedge clk) count_cycle();
 
-  // APB ACCESS
-  task automatic apb_read(input int addr, output int data, output bit error);
-    u_apb.transfer(1'b0, addr, 0, data, error);
-  endtask
-
-  task automatic apb_write(input int addr, input int data, output bit error);
-    int unused;
-    u_apb.transfer(1'b1, addr, data, unused, error);
-    if (!error) scoreboard.log_register(EV_CONFIG, addr & 'hFFFC, data, cycle);
-  endtask
-
-  task automatic expect_read(input int addr, input int expected, input string name);
-    int data;
-    bit error;
-    apb_read(addr, data, error);
-    if (error) fail($sformatf("APB read of %s (%04h) returned PSLVERR", name, addr));
-    if (data != expected) begin
-      fail($sformatf("APB read of %s (%04h): %0d, expected %0d", name, addr, data, expected));
-    end
-  endtask
-
-  task automatic read_register(input int addr, output int data);
-    bit error;
-    apb_read(addr, data, error);
-    if (error) fail($sformatf("APB read of %04h returned PSLVERR", addr));
-  endtask
-
   // A WATERMARK write loads the queue's current length, so a quiet queue can be measured.
   task automatic queue_length(input int q, output int length);
-    bit error;
-    apb_write(REG_WATERMARK + 4 * q, 0, error);
-    if (error) fail($sformatf("APB write of WATERMARK[%0d] returned PSLVERR", q));
-    read_register(REG_WATERMARK + 4 * q, length);
+    u_ports.write_register(REG_WATERMARK + 4 * q, 0);
+    u_ports.read_register(REG_WATERMARK + 4 * q, length);
   endtask
 
   function automatic int port_register(int port, int offset);
@@ -354,8 +230,8 @@ module mlw_multicast_harness
     for (int q = 0; q < NUM_QUEUES; q++) begin
       int drops;
       int pushouts;
-      read_register(REG_DROP_COUNT + 4 * q, drops);
-      read_register(REG_PUSHOUT_COUNT + 4 * q, pushouts);
+      u_ports.read_register(REG_DROP_COUNT + 4 * q, drops);
+      u_ports.read_register(REG_PUSHOUT_COUNT + 4 * q, pushouts);
       if (drops + pushouts != scoreboard.missing[q]) begin
         fail($sformatf(
              "queue %0d: DROP_COUNT %0d and PUSHOUT_COUNT %0d, but %0d copies never left",
@@ -367,13 +243,13 @@ module mlw_multicast_harness
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      expect_read(port_register(p, REG_RX_FRAMES), scoreboard.rx_frames[p], $sformatf(
-                  "RX_FRAMES[%0d]", p));
-      expect_read(port_register(p, REG_TX_FRAMES), scoreboard.tx_frames[p], $sformatf(
-                  "TX_FRAMES[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_RX_FRAMES), scoreboard.rx_frames[p], 1'b0, $sformatf(
+                          "RX_FRAMES[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_TX_FRAMES), scoreboard.tx_frames[p], 1'b0, $sformatf(
+                          "TX_FRAMES[%0d]", p));
     end
-    expect_read(REG_FREE_CELLS, NUM_CELLS, "FREE_CELLS after the drain");
-    expect_read(REG_FREE_ENTRIES, NUM_CELLS, "FREE_ENTRIES after the drain");
+    u_ports.expect_read(REG_FREE_CELLS, NUM_CELLS, 1'b0, "FREE_CELLS after the drain");
+    u_ports.expect_read(REG_FREE_ENTRIES, NUM_CELLS, 1'b0, "FREE_ENTRIES after the drain");
     if (buffer_free_cells != NUM_CELLS) begin
       fail($sformatf("buffer_free_cells %0d after the drain", buffer_free_cells));
     end
@@ -513,7 +389,7 @@ module mlw_multicast_harness
     wait_ingress_idle();
     repeat (300) @(posedge clk);
 
-    read_register(REG_PUSHOUT_COUNT, pushouts);
+    u_ports.read_register(REG_PUSHOUT_COUNT, pushouts);
     if (pushouts == 0) fail("the pool filled without a pushout from port 0's queue");
     if (frame.delivered[1] || !scoreboard.sending[1]) begin
       fail($sformatf("port 1 finished %s before the pushout was checked", frame_name(frame)));
@@ -521,7 +397,7 @@ module mlw_multicast_harness
 
     // The pushed-out copy's cells stay while port 1 is still reading them
     queue_length(0, length_before);
-    read_register(REG_FREE_CELLS, free_cells);
+    u_ports.read_register(REG_FREE_CELLS, free_cells);
     figure("port 0 queue and FREE_CELLS after the pushouts", $sformatf(
            "%0d cells and %0d, %0d copies pushed out", length_before, free_cells, pushouts));
     if (free_cells != NUM_CELLS - length_before - frame_cells) begin
@@ -548,7 +424,7 @@ module mlw_multicast_harness
     start_source();
     repeat (churn_cycles) @(posedge clk);
     wait_ingress_idle();
-    beats_left = beat_count(frame.length) - g_port[1].u_egress_monitor.beat;
+    beats_left = beat_count(frame.length) - u_ports.g_port[1].u_egress_monitor.beat;
     figure("beats of the frame still to leave port 1 after the churn", $sformatf(
            "%0d of %0d", beats_left, beat_count(frame.length)));
     if (frame.delivered[1] || beats_left <= 2 * 8) begin
@@ -560,7 +436,7 @@ module mlw_multicast_harness
     while (!frame.delivered[1]) @(posedge clk);
     repeat (3000) @(posedge clk);
     queue_length(0, length_after);
-    read_register(REG_FREE_CELLS, free_cells);
+    u_ports.read_register(REG_FREE_CELLS, free_cells);
     figure("port 0 queue and FREE_CELLS after port 1 sent the frame", $sformatf(
            "%0d cells and %0d", length_after, free_cells));
     if (free_cells != NUM_CELLS - length_after) begin
@@ -657,7 +533,7 @@ module mlw_multicast_harness
     while (!source.exhausted()) @(posedge clk);
     wait_ingress_idle();
     repeat (300) @(posedge clk);
-    read_register(REG_MAX_QUEUE, value);
+    u_ports.read_register(REG_MAX_QUEUE, value);
     figure("MAX_QUEUE with both ports paused", $sformatf(
            "queue %0d, key %0d", value & 'h7F, (value >> 16) & COUNT_MASK));
     fill_events = scoreboard.events;
@@ -734,7 +610,7 @@ module mlw_multicast_harness
     @(posedge clk);
     fork
       begin
-        apb_read(REG_ID, data, error);
+        u_ports.apb_read(REG_ID, data, error);
         apb_done = 1'b1;
       end
     join_none

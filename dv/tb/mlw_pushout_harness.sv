@@ -71,7 +71,6 @@ module mlw_pushout_harness
   int ingress_peak[NUM_PORTS];
   int egress_peak[NUM_PORTS];
   int stall_peak[NUM_PORTS];
-  int unused_stall[NUM_PORTS];
   longint watchdog_limit;
   mlw_ref_model model;
   mlw_random rng;
@@ -95,110 +94,32 @@ module mlw_pushout_harness
   // The block counts as in reset until the third rising edge after rst_n rises.
   assign in_reset = !rst_n || reset_edges < 3;
 
-  // PORTS
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    mlw_ingress_mac #(
-      .NUM_PORTS (NUM_PORTS),
-      .CLASS_BITS(CLASS_BITS)
-    ) u_ingress_mac (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .enable(traffic_enable),
-      .cycle(cycle),
-      .idle(ingress_idle[p]),
-      .peak_fill(ingress_peak[p]),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p])
-    );
-
-    mlw_ingress_monitor #(
-      .NUM_PORTS (NUM_PORTS),
-      .CLASS_BITS(CLASS_BITS)
-    ) u_ingress_monitor (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p])
-    );
-
-    mlw_axis_checker #(
-      .USER_W(TUSER_W),
-      .BLOCK_IS_MASTER(1'b0)
-    ) u_ingress_checker (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p]),
-      .peak_stall(stall_peak[p])
-    );
-
-    mlw_egress_mac u_egress_mac (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p]),
-      .peak_fill(egress_peak[p])
-    );
-
-    mlw_egress_monitor u_egress_monitor (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tdata(m_axis_tdata[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p])
-    );
-
-    mlw_axis_checker #(
-      .USER_W(1),
-      .BLOCK_IS_MASTER(1'b1)
-    ) u_egress_checker (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tdata(m_axis_tdata[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p]),
-      .tuser(1'b0),
-      .peak_stall(unused_stall[p])
-    );
-  end
-
-  // APB
-  mlw_apb_master u_apb (
+  // PORTS AND APB
+  mlw_tb_ports #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_CLASSES(NUM_CLASSES)
+  ) u_ports (
     .clk(clk),
+    .rst_n(rst_n),
+    .in_reset(in_reset),
+    .armed(armed),
     .cycle(cycle),
+    .traffic_enable(traffic_enable),
+    .ingress_idle(ingress_idle),
+    .ingress_peak(ingress_peak),
+    .egress_peak(egress_peak),
+    .stall_peak(stall_peak),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata(s_axis_tdata),
+    .s_axis_tkeep(s_axis_tkeep),
+    .s_axis_tlast(s_axis_tlast),
+    .s_axis_tuser(s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
@@ -207,22 +128,6 @@ module mlw_pushout_harness
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr)
-  );
-
-  mlw_apb_checker u_apb_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_reset(in_reset),
-    .armed(armed),
-    .cycle(cycle),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .paddr(paddr),
-    .pwdata(pwdata),
-    .pready(pready),
-    .pslverr(pslverr),
-    .prdata(prdata)
   );
 
   // PAUSE AND WATCHDOG
@@ -678,16 +583,8 @@ module mlw_pushout_harness
   end
 
   // APB ACCESS
-  task automatic apb_read(input int addr, output int data, output bit error);
-    u_apb.transfer(1'b0, addr, 0, data, error);
-  endtask
-
   task automatic config_write(input int addr, input int data);
-    int unused;
-    bit error;
-    u_apb.transfer(1'b1, addr, data, unused, error);
-    if (error) fail($sformatf("APB write of %04h returned PSLVERR", addr));
-    scoreboard.log_register(EV_CONFIG, addr & 'hFFFC, data, cycle);
+    u_ports.write_register(addr, data);
     if (addr >= REG_RESERVE && addr < REG_RESERVE + 4 * NUM_QUEUES) begin
       int q = (addr - REG_RESERVE) / 4;
       reserve_old[q] = reserve_now[q];
@@ -697,9 +594,7 @@ module mlw_pushout_harness
   endtask
 
   task automatic read_register(input int addr, output int data);
-    bit error;
-    apb_read(addr, data, error);
-    if (error) fail($sformatf("APB read of %04h returned PSLVERR", addr));
+    u_ports.read_register(addr, data);
   endtask
 
   function automatic int port_register(int port, int offset);

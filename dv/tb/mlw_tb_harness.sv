@@ -57,7 +57,6 @@ module mlw_tb_harness
   int ingress_peak[NUM_PORTS];
   int egress_peak[NUM_PORTS];
   int stall_peak[NUM_PORTS];
-  int unused_stall[NUM_PORTS];
   longint watchdog_limit;
   mlw_ref_model model;
   mlw_random rng;
@@ -81,110 +80,32 @@ module mlw_tb_harness
   // The block counts as in reset until the third rising edge after rst_n rises.
   assign in_reset = !rst_n || reset_edges < 3;
 
-  // PORTS
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    mlw_ingress_mac #(
-      .NUM_PORTS (NUM_PORTS),
-      .CLASS_BITS(CLASS_BITS)
-    ) u_ingress_mac (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .enable(traffic_enable),
-      .cycle(cycle),
-      .idle(ingress_idle[p]),
-      .peak_fill(ingress_peak[p]),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p])
-    );
-
-    mlw_ingress_monitor #(
-      .NUM_PORTS (NUM_PORTS),
-      .CLASS_BITS(CLASS_BITS)
-    ) u_ingress_monitor (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p])
-    );
-
-    mlw_axis_checker #(
-      .USER_W(TUSER_W),
-      .BLOCK_IS_MASTER(1'b0)
-    ) u_ingress_checker (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .tvalid(s_axis_tvalid[p]),
-      .tready(s_axis_tready[p]),
-      .tdata(s_axis_tdata[p]),
-      .tkeep(s_axis_tkeep[p]),
-      .tlast(s_axis_tlast[p]),
-      .tuser(s_axis_tuser[p]),
-      .peak_stall(stall_peak[p])
-    );
-
-    mlw_egress_mac u_egress_mac (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p]),
-      .peak_fill(egress_peak[p])
-    );
-
-    mlw_egress_monitor u_egress_monitor (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tdata(m_axis_tdata[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p])
-    );
-
-    mlw_axis_checker #(
-      .USER_W(1),
-      .BLOCK_IS_MASTER(1'b1)
-    ) u_egress_checker (
-      .clk(clk),
-      .port(p),
-      .rst_n(rst_n),
-      .in_reset(in_reset),
-      .armed(armed),
-      .cycle(cycle),
-      .tvalid(m_axis_tvalid[p]),
-      .tready(m_axis_tready[p]),
-      .tdata(m_axis_tdata[p]),
-      .tkeep(m_axis_tkeep[p]),
-      .tlast(m_axis_tlast[p]),
-      .tuser(1'b0),
-      .peak_stall(unused_stall[p])
-    );
-  end
-
-  // APB
-  mlw_apb_master u_apb (
+  // PORTS AND APB
+  mlw_tb_ports #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_CLASSES(NUM_CLASSES)
+  ) u_ports (
     .clk(clk),
+    .rst_n(rst_n),
+    .in_reset(in_reset),
+    .armed(armed),
     .cycle(cycle),
+    .traffic_enable(traffic_enable),
+    .ingress_idle(ingress_idle),
+    .ingress_peak(ingress_peak),
+    .egress_peak(egress_peak),
+    .stall_peak(stall_peak),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata(s_axis_tdata),
+    .s_axis_tkeep(s_axis_tkeep),
+    .s_axis_tlast(s_axis_tlast),
+    .s_axis_tuser(s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
@@ -193,22 +114,6 @@ module mlw_tb_harness
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr)
-  );
-
-  mlw_apb_checker u_apb_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_reset(in_reset),
-    .armed(armed),
-    .cycle(cycle),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .paddr(paddr),
-    .pwdata(pwdata),
-    .pready(pready),
-    .pslverr(pslverr),
-    .prdata(prdata)
   );
 
   // PAUSE
@@ -232,49 +137,7 @@ module mlw_tb_harness
     if (cycle > watchdog_limit) fail($sformatf("watchdog expired at cycle %0d", cycle));
   end
 
-  // APB ACCESS
-  task automatic apb_read(input int addr, output int data, output bit error);
-    u_apb.transfer(1'b0, addr, 0, data, error);
-  endtask
-
-  task automatic apb_write(input int addr, input int data, output bit error);
-    int unused;
-    u_apb.transfer(1'b1, addr, data, unused, error);
-    if (!error) scoreboard.log_register(EV_CONFIG, addr & 'hFFFC, data, cycle);
-  endtask
-
-  task automatic expect_read(input int addr, input int expected, input bit expect_error,
-                             input string name);
-    int data;
-    bit error;
-    apb_read(addr, data, error);
-    if (error != expect_error) begin
-      fail($sformatf(
-           "APB read of %s (%04h): PSLVERR %0b, expected %0b", name, addr, error, expect_error));
-    end
-    if (data != expected) begin
-      fail($sformatf("APB read of %s (%04h): %08h, expected %08h", name, addr, data, expected));
-    end
-  endtask
-
-  task automatic expect_write(input int addr, input int data, input bit expect_error,
-                              input string name);
-    bit error;
-    apb_write(addr, data, error);
-    if (error != expect_error) begin
-      fail($sformatf(
-           "APB write of %s (%04h): PSLVERR %0b, expected %0b", name, addr, error, expect_error));
-    end
-  endtask
-
-  // Read a status register for the model to check at this point of the event order
-  task automatic sample_register(input int addr, output int data);
-    bit error;
-    apb_read(addr, data, error);
-    if (error) fail($sformatf("APB read of %04h returned PSLVERR", addr));
-    scoreboard.log_register(EV_CHECK, addr, data, cycle);
-  endtask
-
+  // REGISTER ADDRESSES
   function automatic int port_register(int port, int offset);
     return REG_PORT_BASE + REG_PORT_STRIDE * port + offset;
   endfunction
@@ -317,8 +180,8 @@ module mlw_tb_harness
       int drops;
       int pushouts;
       bit error;
-      apb_read(REG_DROP_COUNT + 4 * q, drops, error);
-      apb_read(REG_PUSHOUT_COUNT + 4 * q, pushouts, error);
+      u_ports.apb_read(REG_DROP_COUNT + 4 * q, drops, error);
+      u_ports.apb_read(REG_PUSHOUT_COUNT + 4 * q, pushouts, error);
       if (drops + pushouts != scoreboard.missing[q]) begin
         fail($sformatf(
              "queue %0d: DROP_COUNT %0d and PUSHOUT_COUNT %0d, but %0d copies never left",
@@ -330,24 +193,24 @@ module mlw_tb_harness
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      expect_read(port_register(p, REG_RX_FRAMES), scoreboard.rx_frames[p], 1'b0, $sformatf(
-                  "RX_FRAMES[%0d]", p));
-      expect_read(port_register(p, REG_TX_FRAMES), scoreboard.tx_frames[p], 1'b0, $sformatf(
-                  "TX_FRAMES[%0d]", p));
-      expect_read(port_register(p, REG_ERROR_DEST), scoreboard.error_dest[p], 1'b0, $sformatf(
-                  "ERROR_DEST[%0d]", p));
-      expect_read(port_register(p, REG_ERROR_LENGTH), scoreboard.error_length[p], 1'b0, $sformatf(
-                  "ERROR_LENGTH[%0d]", p));
-      expect_read(port_register(p, REG_ERROR_KEEP), scoreboard.error_keep[p], 1'b0, $sformatf(
-                  "ERROR_KEEP[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_RX_FRAMES), scoreboard.rx_frames[p], 1'b0,
+                          $sformatf("RX_FRAMES[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_TX_FRAMES), scoreboard.tx_frames[p], 1'b0,
+                          $sformatf("TX_FRAMES[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_ERROR_DEST), scoreboard.error_dest[p], 1'b0,
+                          $sformatf("ERROR_DEST[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_ERROR_LENGTH), scoreboard.error_length[p], 1'b0,
+                          $sformatf("ERROR_LENGTH[%0d]", p));
+      u_ports.expect_read(port_register(p, REG_ERROR_KEEP), scoreboard.error_keep[p], 1'b0,
+                          $sformatf("ERROR_KEEP[%0d]", p));
     end
-    sample_register(REG_FREE_CELLS, value);
+    u_ports.sample_register(REG_FREE_CELLS, value);
     if (value != NUM_CELLS) fail($sformatf("FREE_CELLS reads %0d after the drain", value));
-    sample_register(REG_FREE_ENTRIES, value);
+    u_ports.sample_register(REG_FREE_ENTRIES, value);
     if (value != NUM_CELLS) fail($sformatf("FREE_ENTRIES reads %0d after the drain", value));
-    sample_register(REG_HELD_CELLS, value);
-    sample_register(REG_HELD_ENTRIES, value);
-    sample_register(REG_MAX_QUEUE, value);
+    u_ports.sample_register(REG_HELD_CELLS, value);
+    u_ports.sample_register(REG_HELD_ENTRIES, value);
+    u_ports.sample_register(REG_MAX_QUEUE, value);
   endtask
 
   // Replay the ports' events through the model, following timing-dependent outcomes.
@@ -528,8 +391,8 @@ module mlw_tb_harness
     check_model(1'b1);
 
     // A write clears a counter
-    expect_write(port_register(0, REG_ERROR_KEEP), 32'hFFFF_FFFF, 1'b0, "ERROR_KEEP[0]");
-    expect_read(port_register(0, REG_ERROR_KEEP), 0, 1'b0, "ERROR_KEEP[0] after clear");
+    u_ports.expect_write(port_register(0, REG_ERROR_KEEP), 32'hFFFF_FFFF, 1'b0, "ERROR_KEEP[0]");
+    u_ports.expect_read(port_register(0, REG_ERROR_KEEP), 0, 1'b0, "ERROR_KEEP[0] after clear");
     figure("errored frames", $sformatf("%0d, counted per port and kind", scoreboard.errored_total));
     report_traffic(cycle - start);
     pass();
@@ -542,7 +405,7 @@ module mlw_tb_harness
     int value;
     longint start;
     watchdog_limit = longint'(cycles) + 200_000;
-    expect_write(REG_CONTROL, 0, 1'b0, "CONTROL");
+    u_ports.expect_write(REG_CONTROL, 0, 1'b0, "CONTROL");
     pause_directed <= '1;
     traffic.dest_mode = DEST_RANDOM_UNICAST;
     start = cycle;
@@ -553,11 +416,11 @@ module mlw_tb_harness
     repeat (300) @(posedge clk);
 
     // Status at full, for the model to check
-    sample_register(REG_FREE_CELLS, free_at_full);
-    sample_register(REG_HELD_CELLS, held_at_full);
-    sample_register(REG_FREE_ENTRIES, value);
-    sample_register(REG_HELD_ENTRIES, value);
-    sample_register(REG_MAX_QUEUE, value);
+    u_ports.sample_register(REG_FREE_CELLS, free_at_full);
+    u_ports.sample_register(REG_HELD_CELLS, held_at_full);
+    u_ports.sample_register(REG_FREE_ENTRIES, value);
+    u_ports.sample_register(REG_HELD_ENTRIES, value);
+    u_ports.sample_register(REG_MAX_QUEUE, value);
 
     pause_directed <= '0;
     stop_and_drain();
@@ -616,7 +479,7 @@ module mlw_tb_harness
     @(posedge clk);
     fork
       begin
-        apb_read(REG_ID, data, error);
+        u_ports.apb_read(REG_ID, data, error);
         apb_done = 1'b1;
       end
     join_none
@@ -668,6 +531,16 @@ module mlw_tb_harness
   function automatic void step_write(int addr, int data, bit error, string name);
     steps.push_back('{1'b1, addr, data, error, name});
   endfunction
+
+  task automatic run_steps();
+    foreach (steps[i]) begin
+      if (steps[i].write) begin
+        u_ports.expect_write(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
+      end else begin
+        u_ports.expect_read(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
+      end
+    end
+  endtask
 
   task automatic test_registers();
     int checked;
@@ -787,14 +660,11 @@ module mlw_tb_harness
     step_write(port_register(NUM_PORTS - 1, REG_ERROR_KEEP), 5, 1'b0, "the last ERROR_KEEP");
     step_read(port_register(NUM_PORTS - 1, REG_ERROR_KEEP), 0, 1'b0, "the last ERROR_KEEP");
 
-    foreach (steps[i]) begin
-      if (steps[i].write) expect_write(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
-      else expect_read(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
-    end
+    run_steps();
 
     // Back-to-back transfers, with psel held high from one access phase into the next setup
     checked = steps.size();
-    u_apb.back_to_back = 1'b1;
+    u_ports.u_apb.back_to_back = 1'b1;
     steps.delete();
     step_read(REG_ID, ID_VALUE, 1'b0, "ID, back to back");
     step_read(REG_BUILD, BUILD_VALUE, 1'b0, "BUILD, back to back");
@@ -814,12 +684,9 @@ module mlw_tb_harness
               NUM_PORTS * PROTECTED_RESERVE + 5 - ((NUM_CLASSES == 2) ? PROTECTED_RESERVE : 0), 1'b0,
               "HELD_CELLS in the fourth cycle after RESERVE[1] became 5");
     step_write(REG_RESERVE + 4, 0, 1'b0, "RESERVE[1], back to back");
-    foreach (steps[i]) begin
-      if (steps[i].write) expect_write(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
-      else expect_read(steps[i].addr, steps[i].data, steps[i].error, steps[i].name);
-    end
-    u_apb.back_to_back = 1'b0;
-    u_apb.end_burst();
+    run_steps();
+    u_ports.u_apb.back_to_back = 1'b0;
+    u_ports.u_apb.end_burst();
     figure("APB transfers checked", $sformatf(
            "%0d, with %0d unmapped addresses, then %0d back to back",
            checked,

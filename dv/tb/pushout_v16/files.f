@@ -11,6 +11,7 @@ dv/tb/mlw_egress_monitor.sv
 dv/tb/mlw_axis_checker.sv
 dv/tb/mlw_apb_master.sv
 dv/tb/mlw_apb_checker.sv
+dv/tb/mlw_tb_ports.sv
 dv/tb/mlw_pushout_harness.sv
 dv/tb/mlw_tb_pushout_v16.sv
 --top-module mlw_tb_pushout_v16

@@ -9,6 +9,7 @@ dv/tb/mlw_egress_monitor.sv
 dv/tb/mlw_axis_checker.sv
 dv/tb/mlw_apb_master.sv
 dv/tb/mlw_apb_checker.sv
+dv/tb/mlw_tb_ports.sv
 dv/tb/mlw_tb_harness.sv
 dv/tb/mlw_tb_small.sv
 -f dv/checkers/checkers.f
