@@ -63,6 +63,17 @@ module mlw_apb_master
     end
   endtask
 
+  // Setup and access phases only, for a transfer that a reset is to cut. Call end_burst after it.
+  task automatic begin_transfer(input bit write, input int addr, input int data);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= addr[15:0];
+    pwdata <= data;
+    @(posedge clk);
+    penable <= 1'b1;
+  endtask
+
   task automatic end_burst();
     psel <= 1'b0;
     penable <= 1'b0;

@@ -1,4 +1,4 @@
-#include "../../../include/mlw_tm_regs.h"
+#include "../../include/mlw_tm_regs.h"
 
 #ifdef __cplusplus
 extern "C" {

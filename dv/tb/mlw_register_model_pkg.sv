@@ -1,30 +1,29 @@
-// Register model of the APB block, written from the register map.
-package mlw_csr_tb_pkg;
+package mlw_register_model_pkg;
 
   localparam longint unsigned COUNT_MAX = 64'hFFFF_FFFF;
   localparam int PORT_KINDS = 5;
   localparam int QUANTUM_MIN = 2048;
 
   typedef enum int {
-    REG_ID,
-    REG_BUILD,
-    REG_CONTROL,
-    REG_FREE_CELLS,
-    REG_FREE_ENTRIES,
-    REG_HELD_CELLS,
-    REG_HELD_ENTRIES,
-    REG_MAX_QUEUE,
-    REG_CLASS_LIMIT,
-    REG_QUANTUM,
-    REG_RESERVE,
-    REG_DROP_COUNT,
-    REG_PUSHOUT_COUNT,
-    REG_WATERMARK,
-    REG_RX_FRAMES,
-    REG_TX_FRAMES,
-    REG_ERROR_DEST,
-    REG_ERROR_LENGTH,
-    REG_ERROR_KEEP
+    MAP_ID,
+    MAP_BUILD,
+    MAP_CONTROL,
+    MAP_FREE_CELLS,
+    MAP_FREE_ENTRIES,
+    MAP_HELD_CELLS,
+    MAP_HELD_ENTRIES,
+    MAP_MAX_QUEUE,
+    MAP_CLASS_LIMIT,
+    MAP_QUANTUM,
+    MAP_RESERVE,
+    MAP_DROP_COUNT,
+    MAP_PUSHOUT_COUNT,
+    MAP_WATERMARK,
+    MAP_RX_FRAMES,
+    MAP_TX_FRAMES,
+    MAP_ERROR_DEST,
+    MAP_ERROR_LENGTH,
+    MAP_ERROR_KEEP
   } register_e;
 
   typedef enum int {
@@ -169,26 +168,26 @@ package mlw_csr_tb_pkg;
     endfunction
 
     function void build_map();
-      add_location(REG_ID, 0, 'h0000);
-      add_location(REG_BUILD, 0, 'h0004);
-      add_location(REG_CONTROL, 0, 'h0008);
-      add_location(REG_FREE_CELLS, 0, 'h0010);
-      add_location(REG_FREE_ENTRIES, 0, 'h0014);
-      add_location(REG_HELD_CELLS, 0, 'h0018);
-      add_location(REG_HELD_ENTRIES, 0, 'h001C);
-      add_location(REG_MAX_QUEUE, 0, 'h0020);
-      for (int c = 0; c < num_classes; c++) add_location(REG_CLASS_LIMIT, c, 'h0040 + 4 * c);
-      for (int c = 0; c < num_classes; c++) add_location(REG_QUANTUM, c, 'h0080 + 4 * c);
-      for (int q = 0; q < num_queues; q++) add_location(REG_RESERVE, q, 'h0400 + 4 * q);
-      for (int q = 0; q < num_queues; q++) add_location(REG_DROP_COUNT, q, 'h0800 + 4 * q);
-      for (int q = 0; q < num_queues; q++) add_location(REG_PUSHOUT_COUNT, q, 'h0C00 + 4 * q);
-      for (int q = 0; q < num_queues; q++) add_location(REG_WATERMARK, q, 'h1000 + 4 * q);
+      add_location(MAP_ID, 0, 'h0000);
+      add_location(MAP_BUILD, 0, 'h0004);
+      add_location(MAP_CONTROL, 0, 'h0008);
+      add_location(MAP_FREE_CELLS, 0, 'h0010);
+      add_location(MAP_FREE_ENTRIES, 0, 'h0014);
+      add_location(MAP_HELD_CELLS, 0, 'h0018);
+      add_location(MAP_HELD_ENTRIES, 0, 'h001C);
+      add_location(MAP_MAX_QUEUE, 0, 'h0020);
+      for (int c = 0; c < num_classes; c++) add_location(MAP_CLASS_LIMIT, c, 'h0040 + 4 * c);
+      for (int c = 0; c < num_classes; c++) add_location(MAP_QUANTUM, c, 'h0080 + 4 * c);
+      for (int q = 0; q < num_queues; q++) add_location(MAP_RESERVE, q, 'h0400 + 4 * q);
+      for (int q = 0; q < num_queues; q++) add_location(MAP_DROP_COUNT, q, 'h0800 + 4 * q);
+      for (int q = 0; q < num_queues; q++) add_location(MAP_PUSHOUT_COUNT, q, 'h0C00 + 4 * q);
+      for (int q = 0; q < num_queues; q++) add_location(MAP_WATERMARK, q, 'h1000 + 4 * q);
       for (int p = 0; p < num_ports; p++) begin
-        add_location(REG_RX_FRAMES, p, 'h2000 + 32 * p);
-        add_location(REG_TX_FRAMES, p, 'h2004 + 32 * p);
-        add_location(REG_ERROR_DEST, p, 'h2008 + 32 * p);
-        add_location(REG_ERROR_LENGTH, p, 'h200C + 32 * p);
-        add_location(REG_ERROR_KEEP, p, 'h2010 + 32 * p);
+        add_location(MAP_RX_FRAMES, p, 'h2000 + 32 * p);
+        add_location(MAP_TX_FRAMES, p, 'h2004 + 32 * p);
+        add_location(MAP_ERROR_DEST, p, 'h2008 + 32 * p);
+        add_location(MAP_ERROR_LENGTH, p, 'h200C + 32 * p);
+        add_location(MAP_ERROR_KEEP, p, 'h2010 + 32 * p);
       end
     endfunction
 
@@ -201,10 +200,10 @@ package mlw_csr_tb_pkg;
 
     function access_e access (register_e name);
       case (name)
-        REG_ID, REG_BUILD, REG_FREE_CELLS, REG_FREE_ENTRIES, REG_HELD_CELLS, REG_HELD_ENTRIES,
-            REG_MAX_QUEUE:
+        MAP_ID, MAP_BUILD, MAP_FREE_CELLS, MAP_FREE_ENTRIES, MAP_HELD_CELLS, MAP_HELD_ENTRIES,
+            MAP_MAX_QUEUE:
         return ACCESS_RO;
-        REG_CONTROL, REG_CLASS_LIMIT, REG_QUANTUM, REG_RESERVE: return ACCESS_RW;
+        MAP_CONTROL, MAP_CLASS_LIMIT, MAP_QUANTUM, MAP_RESERVE: return ACCESS_RW;
         default: return ACCESS_RWC;
       endcase
     endfunction
@@ -241,17 +240,17 @@ package mlw_csr_tb_pkg;
     function int unsigned reset_value(location_t location);
       status_t fresh = fresh_status();
       case (location.name)
-        REG_ID: return 32'h4D4C_5701;
-        REG_BUILD: return build_value();
-        REG_CONTROL: return 1;
-        REG_FREE_CELLS: return fresh.free_cells;
-        REG_FREE_ENTRIES: return fresh.free_entries;
-        REG_HELD_CELLS: return fresh.held_cells;
-        REG_HELD_ENTRIES: return fresh.held_entries;
-        REG_MAX_QUEUE: return 0;
-        REG_CLASS_LIMIT: return num_cells;
-        REG_QUANTUM: return QUANTUM_MIN;
-        REG_RESERVE: return reserve_reset(location.index);
+        MAP_ID: return 32'h4D4C_5701;
+        MAP_BUILD: return build_value();
+        MAP_CONTROL: return 1;
+        MAP_FREE_CELLS: return fresh.free_cells;
+        MAP_FREE_ENTRIES: return fresh.free_entries;
+        MAP_HELD_CELLS: return fresh.held_cells;
+        MAP_HELD_ENTRIES: return fresh.held_entries;
+        MAP_MAX_QUEUE: return 0;
+        MAP_CLASS_LIMIT: return num_cells;
+        MAP_QUANTUM: return QUANTUM_MIN;
+        MAP_RESERVE: return reserve_reset(location.index);
         default: return 0;
       endcase
     endfunction
@@ -303,13 +302,13 @@ package mlw_csr_tb_pkg;
 
     function statistic_history counter(location_t location);
       case (location.name)
-        REG_DROP_COUNT: return drop[location.index];
-        REG_PUSHOUT_COUNT: return pushout[location.index];
-        REG_RX_FRAMES: return port_statistic[location.index*PORT_KINDS+0];
-        REG_TX_FRAMES: return port_statistic[location.index*PORT_KINDS+1];
-        REG_ERROR_DEST: return port_statistic[location.index*PORT_KINDS+2];
-        REG_ERROR_LENGTH: return port_statistic[location.index*PORT_KINDS+3];
-        REG_ERROR_KEEP: return port_statistic[location.index*PORT_KINDS+4];
+        MAP_DROP_COUNT: return drop[location.index];
+        MAP_PUSHOUT_COUNT: return pushout[location.index];
+        MAP_RX_FRAMES: return port_statistic[location.index*PORT_KINDS+0];
+        MAP_TX_FRAMES: return port_statistic[location.index*PORT_KINDS+1];
+        MAP_ERROR_DEST: return port_statistic[location.index*PORT_KINDS+2];
+        MAP_ERROR_LENGTH: return port_statistic[location.index*PORT_KINDS+3];
+        MAP_ERROR_KEEP: return port_statistic[location.index*PORT_KINDS+4];
         default: return null;
       endcase
     endfunction
@@ -322,20 +321,20 @@ package mlw_csr_tb_pkg;
       error = !decode(address, location);
       if (error) return;
       case (location.name)
-        REG_ID, REG_BUILD: data = reset_value(location);
-        REG_CONTROL: data = 32'(pushout_enable);
-        REG_FREE_CELLS: data = status[0].value_at(setup_cycle) & 'h1FFF;
-        REG_FREE_ENTRIES: data = status[1].value_at(setup_cycle) & 'h1FFF;
-        REG_HELD_CELLS: data = status[2].value_at(setup_cycle) & 'h1FFF;
-        REG_HELD_ENTRIES: data = status[3].value_at(setup_cycle) & 'h1FFF;
-        REG_MAX_QUEUE: begin
+        MAP_ID, MAP_BUILD: data = reset_value(location);
+        MAP_CONTROL: data = 32'(pushout_enable);
+        MAP_FREE_CELLS: data = status[0].value_at(setup_cycle) & 'h1FFF;
+        MAP_FREE_ENTRIES: data = status[1].value_at(setup_cycle) & 'h1FFF;
+        MAP_HELD_CELLS: data = status[2].value_at(setup_cycle) & 'h1FFF;
+        MAP_HELD_ENTRIES: data = status[3].value_at(setup_cycle) & 'h1FFF;
+        MAP_MAX_QUEUE: begin
           data = ((status[5].value_at(setup_cycle) & 'h1FFF) << 16) |
               (status[4].value_at(setup_cycle) & 'h7F);
         end
-        REG_CLASS_LIMIT: data = class_limit[location.index];
-        REG_QUANTUM: data = quantum[location.index];
-        REG_RESERVE: data = reserve[location.index];
-        REG_WATERMARK: begin
+        MAP_CLASS_LIMIT: data = class_limit[location.index];
+        MAP_QUANTUM: data = quantum[location.index];
+        MAP_RESERVE: data = reserve[location.index];
+        MAP_WATERMARK: begin
           data = length[location.index].maximum(watermark_base[location.index], setup_cycle);
         end
         default: data = int'(counter(location).value_before(setup_cycle));
@@ -350,15 +349,20 @@ package mlw_csr_tb_pkg;
       error = access (location.name) == ACCESS_RO;
       if (error) return;
       case (location.name)
-        REG_CONTROL: pushout_enable = data[0];
-        REG_CLASS_LIMIT: class_limit[location.index] = data & 'h1FFF;
-        REG_QUANTUM: begin
+        MAP_CONTROL: pushout_enable = data[0];
+        MAP_CLASS_LIMIT: class_limit[location.index] = data & 'h1FFF;
+        MAP_QUANTUM: begin
           quantum[location.index] = ((data & 'hFFFF) < QUANTUM_MIN) ? QUANTUM_MIN : data & 'hFFFF;
         end
-        REG_RESERVE: reserve[location.index] = data & 'h1FFF;
-        REG_WATERMARK: watermark_base[location.index] = complete_cycle;
+        MAP_RESERVE: reserve[location.index] = data & 'h1FFF;
+        MAP_WATERMARK: watermark_base[location.index] = complete_cycle;
         default: counter(location).restart(complete_cycle, 0);
       endcase
+    endfunction
+
+    // A counter loaded behind the bus counts on from the loaded value
+    function void deposit(location_t location, longint cycle, longint unsigned value);
+      counter(location).restart(cycle, value);
     endfunction
 
     function string location_name(location_t location);
