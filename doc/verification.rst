@@ -14,9 +14,16 @@ One harness, ``mlw_tb_harness``, holds everything but the design. A thin top per
 SystemVerilog classes in ``mlw_tb_pkg`` carry the frames, the traffic generator and the scoreboard,
 and the reference model lives in ``mlw_ref_model_pkg``.
 
+The port models are instantiated in one module, ``mlw_tb_ports``, which every harness (main,
+pushout, multicast and small-build units) places once. It holds the per-port MACs, monitors and
+stream checkers, the APB master and its checker, and the APB access tasks (read, write with the
+event log entry, reads and writes that fail on PSLVERR, and the sampled status read for the model).
+A fix to any of them is made there.
+
 ============================ ==========================================================================
 module or class              role
 ============================ ==========================================================================
+``mlw_tb_ports``             the port models below and the APB access tasks, one per harness
 ``mlw_ingress_mac``          one per port. A 1 Gb/s MAC receive side with a receive FIFO, feeding the
                              ingress stream and driving tuser as the lookup would
 ``mlw_ingress_monitor``      one per port. Rebuilds frames from accepted beats, classifies ingress
@@ -382,11 +389,11 @@ Multicast tests
 ---------------
 
 The multicast tests drive V16 and V8 through a harness of their own, ``mlw_multicast_harness``,
-built from the same MACs, monitors, stream and APB checkers, APB master and scoreboard as the main
-harness. Thin tops (``mlw_tb_multicast_v16``, ``mlw_tb_multicast_v8``) connect it to the shipped
-tops, and the tests are listed in ``dv/tb/multicast_v16`` and ``dv/tb/multicast_v8``. The file lists
-also take the bound checkers of the design, so the block's own conservation and protocol assertions
-run on every cycle.
+built from the same port module (``mlw_tb_ports``) and scoreboard as the main harness. Thin tops
+(``mlw_tb_multicast_v16``, ``mlw_tb_multicast_v8``) connect it to the shipped tops, and the tests
+are listed in ``dv/tb/multicast_v16`` and ``dv/tb/multicast_v8``. The file lists also take the
+bound checkers of the design, so the block's own conservation and protocol assertions run on every
+cycle.
 
 Traffic comes from a frame source in ``mlw_multicast_pkg``. It keeps the directed queue of every
 active port topped up with frames drawn from that port's profile, so the generic generator stays
@@ -514,3 +521,165 @@ v8_reset_multicast           605 copies in flight at the reset, every later copy
 
 In the V8 rate test the pushouts and the copies sent add up to the appends, so the removals set
 the rate there.
+
+Register and replicator tests
+-----------------------------
+
+The register block and the replicator have no testbench of their own. Their cases run at the top
+level on the small build, through ``mlw_units_harness`` and its top ``mlw_tb_small_units``, with
+the same port module, scoreboard and bound checkers as the other harnesses. The tests are listed in
+``dv/tb/small_units``.
+
+Register model
+~~~~~~~~~~~~~~
+
+``mlw_register_model_pkg`` is written from the register map and the timing rules of the interface
+specification (APB). It keeps the history of every input of the register block, so it knows what a
+read with its setup phase in cycle S must return:
+
+* a status register returns its input as it was in cycle S;
+* a counter returns the events of the cycles before S, counted from the cycle of its last clear,
+  and stops at ``32'hFFFF_FFFF``;
+* WATERMARK returns the highest queue length from its last clear up to and including cycle S;
+* a configuration register returns its stored value, and a write takes effect at the edge that
+  completes the transfer.
+
+The top reads the register block's inputs and configuration outputs inside ``mlw_tm`` and the
+harness feeds them to the model cycle by cycle. Every read is checked exactly against the model,
+and every write is checked for PSLVERR and for the configuration outputs in the cycle that
+completes it and in the cycle after.
+
+=================================================================== ===========================================
+nets inside ``mlw_tm``                                              use
+=================================================================== ===========================================
+``ingress_csr_frame``, ``egress_csr_frame``, ``ingress_csr_error_*`` port counter events
+``admission_csr_drop_valid``, ``_class``, ``_copies``               drop events
+``queue_admission_response_valid``, ``_done``, ``_queue``           pushout events
+``buffer_free_cells``, ``queue_free_entries``, ``admission_csr_*``  status registers
+``queue_length``                                                    watermarks
+``csr_pushout_enable``, ``csr_class_limit``, ``csr_quantum``,       configuration outputs after a write
+``csr_reserve``
+=================================================================== ===========================================
+
+The nets are checked against the ports as well. After the drain at the end of every test, the
+events seen on them since the last reset must equal what the port monitors counted (frames
+received, frames sent and each ingress error kind per port), and FREE_CELLS and FREE_ENTRIES must
+read NUM_CELLS. The drop and pushout events of each queue must cover the copies of that queue that
+never left. They may exceed them only by copies of frames with an ingress error, because copies
+refused at such a frame's first cell count as drops.
+
+Replicator monitor
+~~~~~~~~~~~~~~~~~~
+
+``mlw_replicator_monitor`` watches the hand-off from ingress (``ingress_replicator_valid_s1`` and
+``_frame_s1``), the appends (``replicator_queue_append_*``) and the slot returns
+(``replicator_admission_release_*``). It keeps a FIFO of pending frames per class group and checks
+every append against the head frame: the lowest remaining destination port, the class, the frame
+description and the slot return with the last copy. It fails a test when a frame handed over two or
+more cycles earlier waits in a cycle without an append, when a protected-class frame waits behind
+another class, when a FIFO would hold more than 16 frames, and when a hand-off has an empty or
+out-of-range copy mask, or a multicast mark that does not match the copy count. It runs in every
+test of the folder.
+
+Counter saturation
+~~~~~~~~~~~~~~~~~~
+
+A 32-bit counter cannot be filled by traffic, so the top loads one behind the bus. The harness
+names a counter by its register address, and the top writes the value into that counter's flops in
+``mlw_csr_statistics`` half a cycle after a rising edge, while the block is quiet. The model takes
+the loaded value as the counter's new base. The test then counts on with events from the ports.
+
+Tests
+~~~~~
+
+============================ ======================================================================
+test                         stimulus and pass rule
+============================ ======================================================================
+csr_reset                    Every register at its reset value and the configuration outputs after
+                             reset. A random configuration, busy traffic, and then a reset in the
+                             access phase of a CONTROL write. The configuration must be back at
+                             reset and every register as the model says
+csr_read_write               Every RW register written and read back three times in random order,
+                             all ones and zeros, QUANTUM at 0, 1, 2,047, 2,048, 2,049, ``FFFF``
+                             and ``107FF`` on every class, and ``paddr[1:0]`` ignored on CONTROL
+                             and the last RESERVE, all under traffic
+csr_errors                   A read of every word address with random low address bits, and a
+                             write to every unmapped word and every read-only register, under
+                             traffic. Every response against the model, then the whole map
+csr_first_access             A read, a write, a counter clear and counter reads, each with its
+                             setup phase in the first cycle after a reset, the last two under
+                             traffic
+csr_statistics               One frame of each kind alone (good, destination, length and keep
+                             error), a broadcast refused by every destination in tail-drop mode, a
+                             paused queue pushed out, every port at once, then clears while
+                             counting under traffic with random pause, and a watermark read while
+                             its queue fills, with a write in the middle
+csr_saturation               RX_FRAMES, TX_FRAMES, the three error counters, a DROP_COUNT and a
+                             PUSHOUT_COUNT loaded at ``FFFFFFFD``, then six events of each from
+                             the ports. Each must read ``FFFFFFFF`` and stay there with more
+                             events. A clear at the top must read zero, clears at the top under
+                             traffic must match the model, and three frames after a clear must
+                             read three
+csr_header                   Every register of ``include/mlw_tm_regs.h``, through a DPI-C helper
+                             that compiles the header: offset, name, access, reset value and field
+                             mask against the register map and the block
+csr_random                   1,500 random reads and writes, 15% of them to random addresses,
+                             under traffic whose mix and pause change at random
+replicator_basic             2,000 frames at 30% load, 25% protected, 20% broadcast
+replicator_mixed             Two resets under traffic, then 3,000 frames at 60% load, 40%
+                             protected, 30% broadcast
+replicator_saturated         3,000 frames of 16 to 64 bytes, one beat per cycle, into sinks ready
+                             every cycle, 40% broadcast
+replicator_protected         3,000 frames at 60% load, half protected, 30% broadcast
+replicator_sparse            1,000 frames at 5% load, 30% protected
+replicator_reset             Three resets under traffic, then 1,000 frames at 80% load
+============================ ======================================================================
+
+The random configuration of csr_errors and csr_random draws every RESERVE from the whole field, so
+the reserves can add up to far more than the buffer. Two more tests, csr_errors_bounded and csr_random_bounded, run the same
+steps with each RESERVE field kept at or below NUM_CELLS / NUM_QUEUES (4 cells) and the bits above
+the field random, so the reserves never add up to more than the buffer.
+
+The busy traffic of the register tests sends 16 to 300-byte frames at line rate from every port,
+20% protected, half unicast, a fifth broadcast and the rest random bitmaps, with 10% ingress errors.
+The replicator tests send no errored frames, and the other frames are unicast in 40% of cases
+(20% in replicator_saturated). Every delivered copy is checked by the scoreboard as in the other
+harnesses. The list name is ``small_`` followed by the test (for example
+``small_csr_saturation``).
+
+Results
+~~~~~~~
+
+``make test DIR=dv/tb/small_units`` runs the sixteen tests. Fourteen pass, and csr_errors and
+csr_random fail as listed below. The figures come from the lists' seeds.
+
+============================ ======================================================================
+test                         figures
+============================ ======================================================================
+small_csr_statistics         80 drops and 209 pushouts counted, up to 5 counter events in one cycle
+small_csr_saturation         7 counters loaded at ``FFFFFFFD`` and taken past the top
+small_csr_header             64 registers of the header checked
+small_csr_errors_bounded     every word address read and every refused write checked, 8,728 drops
+small_replicator_basic       2,000 frames (470 protected), 4,498 appends
+small_replicator_mixed       3,071 frames (1,227 protected), 7,171 appends, 2,038 pushouts
+small_replicator_saturated   2,232 frames (594 protected), 4,120 appends, 4,348 drops counted
+small_replicator_protected   2,971 frames (1,493 protected), 6,962 appends, 58 protected appends
+                             between two copies of another frame
+small_replicator_sparse      1,000 frames (306 protected), 2,241 appends
+small_replicator_reset       1,232 frames after three resets, 2,750 appends
+============================ ======================================================================
+
+Open findings:
+
+* csr_errors and csr_random stop on the admission checker's ``a_tail_drop_no_cut`` (cycles 586 and
+  1,536). Their random configuration sets tail-drop mode and reserves that add up to far more than
+  the 32 cells, so every frame is exempt and exempt frames on different queues run out of free
+  cells. The interface specification sets no limit on the sum of the reserves, so it does not say
+  whether this configuration may cut a frame. The bounded runs pass.
+* The register cases now run on the small build only. The V16 and V8 register maps are still read
+  and written by v16_apb_registers and v8_apb_registers, but the header check and the exact checks
+  of reads under traffic run on the small build alone.
+* Events are driven through the ports, so the cases that the unit bench made by setting event
+  inputs directly now happen only as traffic makes them. A pushout that the queue manager answers
+  as not done was not forced, and an event in the same cycle as a clear is checked whenever it
+  occurs but is not arranged.
