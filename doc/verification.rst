@@ -18,7 +18,9 @@ The port models are instantiated in one module, ``mlw_tb_ports``, which every ha
 pushout, multicast and small-build units) places once. It holds the per-port MACs, monitors and
 stream checkers, the APB master and its checker, and the APB access tasks (read, write with the
 event log entry, reads and writes that fail on PSLVERR, and the sampled status read for the model).
-A fix to any of them is made there.
+A fix to any of them is made there. With the port module in place, ``make test`` was run on
+``dv/tb/small``, ``v16``, ``v8``, ``multicast_v16``, ``multicast_v8``, ``pushout_v16`` and
+``pushout_v8``. Every test passed except the seven of the known-issues list, which failed as before.
 
 ============================ ==========================================================================
 module or class              role
