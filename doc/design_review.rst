@@ -120,7 +120,7 @@ Second reading
      - requirement missed
      - The protected class has its own replicator FIFO and slot promises. It is served first and
        may be appended between two copies of another frame.
-     - replicator_protected, v16_broadcast_protected
+     - small_replicator_protected, v16_broadcast_protected
    * - 11
      - All queues hold a frame at their reserve. Protected-class frames are dequeued, so held rises
        at once while free rises only as the cells are read. New protected-class frames within

@@ -50,7 +50,7 @@ With setup in cycle S:
 * counters return the events of the cycles before S, counted from the cycle of their last clear;
 * configuration registers return their stored value.
 
-The model of the unit testbench is built on these rules and checks every read exactly.
+The register model of the top-level register tests is built on these rules and checks every read exactly.
 
 Statistics counters
 -------------------
@@ -98,33 +98,10 @@ watermarks reset to zero.
 Verification
 ------------
 
-The unit testbench in the unit's test folder drives the block alone, with an APB driver, random and
-directed event stimulus, and a register model written from the register map. The model keeps the
-history of every input, so reads that meet events are checked exactly. Each test runs on the V16,
-V8 and small builds, selected by ``+build``.
-
-============== ====================================================================================
-test           what it covers
-============== ====================================================================================
-reset          every register's reset value, and a reset in the middle of a write under traffic
-read_write     every RW register written and read back in random order, QUANTUM around 2,048,
-               ``paddr[1:0]`` ignored
-errors         a read of every word address, a write to every unmapped word and read-only register,
-               then the whole map checked unchanged
-first_access   reads, writes and counter clears with setup in the first cycle after reset
-statistics     each event alone, every event at once, a broadcast drop, clears while counting, and a
-               watermark under a burst
-saturation     every counter kind driven past its top and cleared at the top while counting, on
-               ``mlw_csr_statistics`` built with 4-bit counters
-header         offsets, reset values, fields and access of the C register header, compiled into a
-               DPI-C helper
-random         random reads and writes, including unmapped ones, under random traffic
-============== ====================================================================================
-
-A 32-bit counter cannot be filled in simulation, and loading one behind the bus writes a flop from
-a second process, which slang refuses. The saturation test therefore builds the statistics module
-with ``STATISTIC_W`` at 4, which exercises the same saturating adders and clear priority. The
-block itself always passes 32.
+The unit has no testbench of its own. Its cases run at the top level on the small build (see
+the register and replicator tests in the top-level verification document), with a register model
+fed from the unit's inputs. Counter saturation is tested there on the 32-bit counters, loaded near
+the top through hierarchical names and then driven from the ports.
 
 The bound checker ``mlw_csr_checker`` holds the APB rules (PREADY only in the access phase and one
 cycle after the wait state, PSLVERR only with PREADY, the request stable through the transfer,
@@ -132,4 +109,3 @@ PREADY low in reset) and checks that no counter or watermark ever falls without 
 the previous counter values in its own flops, because ``$past`` inside a generate loop shares one
 history across the loop in Verilator 5.052.
 
-All 24 tests (eight on each build) pass with the project's simulation flags.

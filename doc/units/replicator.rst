@@ -55,21 +55,6 @@ mask, that an append follows every cycle in which a frame waits, that a waiting 
 appended next, that appended queues exist, and that each slot return comes with the last copy of a
 frame and names the right FIFO.
 
-The unit testbench (``dv/unit/replicator``) plays the admission engine. It hands over frames at a
-set rate while keeping at most 16 frames per FIFO between hand-off and slot return, with unicast,
-broadcast and random copy masks. Its model keeps the copies still due for every frame and checks
-each append against the head frame of the FIFO its class names: the lowest remaining port, the
-queue, the description and the slot return. It fails the test when a frame handed over two or more
-cycles earlier waits in a cycle without an append, or when a protected frame waits behind another
-class.
-
-======================== =====================================================================
-test                     stimulus
-======================== =====================================================================
-replicator_mixed         40% protected, 30% broadcast, two resets under traffic
-replicator_basic         a frame offered in 30% of cycles
-replicator_saturated     a frame offered every cycle, 40% broadcast
-replicator_protected     half the frames protected, broadcast heavy
-replicator_sparse        a frame offered in 5% of cycles
-replicator_reset         three resets under traffic
-======================== =====================================================================
+The unit has no testbench of its own. Its cases run at the top level on the small build (see the
+register and replicator tests in the top-level verification document), where a monitor on the
+hand-off, append and slot-return nets applies the same checks.
