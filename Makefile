@@ -94,21 +94,68 @@ formal:
 	  fi' _
 
 # SYNTHESIS
+# Flow runs are long, so they run niced on at most FLOW_CORES cores, each step under a time limit.
 SYNTH_VARIANTS ?= v16 v8
+FLOW_CORES ?= 3
+SYNTH_TIMEOUT ?= 10800
+FLOW_MAKE = nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk
 
-synth:
-	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL    synth (FLOW_HOME does not name OpenROAD-flow-scripts)"; exit 1; }
+.PHONY: flow-home pnr gls
+
+flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL    $@ (FLOW_HOME does not name OpenROAD-flow-scripts)"; exit 1; }
+
+synth: flow-home
 	@for variant in $(SYNTH_VARIANTS); do \
 	  mkdir -p $(BUILD)/syn/$$variant && \
-	  $(MAKE) --no-print-directory -C $(BUILD)/syn/$$variant -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk VARIANT=$$variant NUM_CORES=$(JOBS) synth \
+	  timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) synth \
 	    > $(BUILD)/syn/$$variant/flow.log 2>&1 || { echo "FAIL    synth $$variant (see $(BUILD)/syn/$$variant/flow.log)"; tail -n 25 $(BUILD)/syn/$$variant/flow.log; exit 1; }; \
-	  $(MAKE) --no-print-directory -C $(BUILD)/syn/$$variant -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk VARIANT=$$variant \
-	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/timing.tcl \
+	  timeout 1800 $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant \
+	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing \
 	    > $(BUILD)/syn/$$variant/timing.log 2>&1 || { echo "FAIL    timing $$variant (see $(BUILD)/syn/$$variant/timing.log)"; tail -n 25 $(BUILD)/syn/$$variant/timing.log; exit 1; }; \
 	done
 	@python3 scripts/synth_report.py $(addprefix $(BUILD)/syn/,$(SYNTH_VARIANTS))
+
+# LAYOUT
+# The full block is far beyond what routes in an hour, so its units are laid out one by one at
+# reduced size (see the variants in syn/config.mk).
+PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr
+PNR_BUILD ?= $(BUILD)/pnr
+PNR_TIMEOUT ?= 7200
+
+pnr: flow-home
+	@for variant in $(PNR_VARIANTS); do \
+	  mkdir -p $(PNR_BUILD)/$$variant && \
+	  timeout $(PNR_TIMEOUT) $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) finish \
+	    > $(PNR_BUILD)/$$variant/flow.log 2>&1 || { echo "FAIL    pnr $$variant (see $(PNR_BUILD)/$$variant/flow.log)"; tail -n 25 $(PNR_BUILD)/$$variant/flow.log; exit 1; }; \
+	  timeout 1800 $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant \
+	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/layout_timing.tcl RUN_LOG_NAME_STEM=layout_timing \
+	    > $(PNR_BUILD)/$$variant/timing.log 2>&1 || { echo "FAIL    layout timing $$variant (see $(PNR_BUILD)/$$variant/timing.log)"; tail -n 25 $(PNR_BUILD)/$$variant/timing.log; exit 1; }; \
+	done
+	@python3 scripts/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_VARIANTS))
+
+# GATE-LEVEL CHECK
+# The small build's synthesized netlist runs in Icarus with the standard cell models, every flop
+# starting at X. Its memories are flops at this size, so no macro model is needed.
+GLS_FOLDER = $(BUILD)/syn/small
+GLS_NETLIST = $(GLS_FOLDER)/results/ihp-sg13g2/mlw_small/base/1_2_yosys.v
+STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+$(GLS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
+	@mkdir -p $(GLS_FOLDER)
+	@timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(GLS_FOLDER) VARIANT=small NUM_CORES=$(FLOW_CORES) synth \
+	  > $(GLS_FOLDER)/flow.log 2>&1 || { echo "FAIL    synth small (see $(GLS_FOLDER)/flow.log)"; tail -n 25 $(GLS_FOLDER)/flow.log; exit 1; }
+
+gls: $(GLS_NETLIST)
+	@test -f $(STDCELL_VERILOG)/sg13g2_stdcell.v || { echo "FAIL    gls (no standard cell models under $(STDCELL_VERILOG))"; exit 1; }
+	$(call check,iverilog -g2012 -gno-specify -o $(BUILD)/gls/mlw_tm_gls.vvp -s mlw_tm_gls_tb \
+	  $(wildcard $(STDCELL_VERILOG)/*.v) $(GLS_NETLIST) dv/gls/mlw_tm_gls_tb.sv,$(BUILD)/gls/compile.log)
+	@timeout 3600 vvp -n $(BUILD)/gls/mlw_tm_gls.vvp > $(BUILD)/gls/run.log 2>&1; \
+	if grep -q '^PASS gate-level' $(BUILD)/gls/run.log; then \
+	  echo "PASS    $@"; \
+	else \
+	  echo "FAIL    $@ (see $(BUILD)/gls/run.log)"; tail -n 25 $(BUILD)/gls/run.log; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

@@ -1,28 +1,105 @@
 #!/usr/bin/env python3
+import argparse
 import pathlib
 import re
 import sys
 
+FLOP_PATTERN = re.compile(r"^sg13g2_(dfrbp|dfrbpq|sdfbbp|dllr|dlhr|dlhq|dllrq|dlhrq|sdfrbp|sdfrbpq)_")
+BUFFER_PATTERN = re.compile(r"^sg13g2_buf_")
+MACRO_PATTERN = re.compile(r"^RM_IHPSG13_")
 
-def fail(message):
-    print(f"FAIL    {message}")
-    sys.exit(1)
+
+class ReportError(Exception):
+    pass
 
 
-def cell_area(stat_path):
-    text = stat_path.read_text()
-    areas = re.findall(r"Chip area for module '\\?(\S+)': ([0-9.]+)", text)
-    if not areas:
-        fail(f"no chip area in {stat_path}")
-    top, area = areas[-1]
-    section = text.split(f"=== {top} ===")
-    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", section[-1], re.MULTILINE) if len(section) > 1 else None
-    if not cells:
-        fail(f"no cell count for {top} in {stat_path}")
-    return top, int(cells.group(1)), float(area)
+class Module:
+    def __init__(self, name):
+        self.name = name
+        self.types = {}
+        self.area = None
+        self.submodules = {}
+
+
+def parse_stat(path):
+    text = path.read_text()
+    sections = re.split(r"^=== (\S+) ===$", text, flags=re.MULTILINE)
+    modules = {}
+    for name, body in zip(sections[1::2], sections[2::2]):
+        if name == "design hierarchy":
+            continue
+        module = Module(name)
+        area = re.search(r"^\s*Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)$", body, re.MULTILINE)
+        if not area:
+            raise ReportError(f"no chip area for module {name} in {path}")
+        module.area = float(area.group(2))
+        in_submodules = False
+        for line in body.split("Chip area")[0].splitlines():
+            if not line.strip():
+                in_submodules = False
+                continue
+            if re.match(r"^\s+\d+\s+\S+\s+submodules$", line):
+                in_submodules = True
+                continue
+            row = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
+            if not row:
+                continue
+            count, kind = int(row.group(1)), row.group(2)
+            if in_submodules:
+                module.submodules[kind] = count
+            elif kind.startswith("sg13g2_") or MACRO_PATTERN.match(kind):
+                module.types[kind] = count
+        modules[name] = module
+    if not modules:
+        raise ReportError(f"no module statistics in {path}")
+    return modules
+
+
+def totals(modules, name, cache):
+    if name in cache:
+        return cache[name]
+    module = modules.get(name)
+    if module is None:
+        raise ReportError(f"module {name} is instantiated but has no statistics")
+    result = {"cells": 0, "flops": 0, "buffers": 0, "macros": 0, "area": module.area}
+    for kind, count in module.types.items():
+        result["cells"] += count
+        result["flops"] += count if FLOP_PATTERN.match(kind) else 0
+        result["buffers"] += count if BUFFER_PATTERN.match(kind) else 0
+        result["macros"] += count if MACRO_PATTERN.match(kind) else 0
+    for child, count in module.submodules.items():
+        child_totals = totals(modules, child, cache)
+        for key in result:
+            result[key] += count * child_totals[key]
+    cache[name] = result
+    return result
+
+
+def find_top(modules):
+    children = {child for module in modules.values() for child in module.submodules}
+    tops = [name for name in modules if name not in children]
+    if len(tops) != 1:
+        raise ReportError(f"expected one top module, found {tops}")
+    return tops[0]
+
+
+def units_of(modules, top):
+    # A wrapper with one child (mlw_tm_v16 around mlw_tm) is looked through.
+    name = top
+    while len(modules[name].submodules) == 1 and not modules[name].types:
+        name = next(iter(modules[name].submodules))
+    return name, sorted(modules[name].submodules)
+
+
+def unit_label(name):
+    instance = name.split("$", 1)[-1].split(".")[-1]
+    module = name.split("$", 1)[0]
+    return f"{module} ({instance})"
 
 
 def timing(log_path):
+    if not log_path.is_file():
+        raise ReportError(f"no timing log {log_path}")
     sections = re.split(r"^(SETUP|HOLD) (\S+)$", log_path.read_text(), flags=re.MULTILINE)
     paths = {}
     for check, corner, body in zip(sections[1::3], sections[2::3], sections[3::3]):
@@ -30,32 +107,61 @@ def timing(log_path):
         start = re.search(r"^Startpoint: (\S+)", body, re.MULTILINE)
         end = re.search(r"^Endpoint: (\S+)", body, re.MULTILINE)
         if not (slack and start and end):
-            fail(f"{check.lower()} report for corner {corner} incomplete in {log_path}")
+            raise ReportError(f"{check.lower()} report for corner {corner} incomplete in {log_path}")
         paths[(check.lower(), corner)] = (float(slack.group(1)), start.group(1), end.group(1))
     return paths
 
 
-def main():
-    failed = False
-    for folder in map(pathlib.Path, sys.argv[1:]):
-        stats = sorted(folder.glob("reports/*/*/base/synth_stat.txt"))
-        if len(stats) != 1:
-            fail(f"expected one synth_stat.txt under {folder}, found {len(stats)}")
-        top, cells, area = cell_area(stats[0])
-        print(f"{folder.resolve().name}: {top}, {cells} cells, {area / 1e6:.3f} mm2 after synthesis")
+def report_variant(folder, corners):
+    stats = sorted(folder.glob("reports/*/*/base/synth_stat.txt"))
+    if len(stats) != 1:
+        raise ReportError(f"expected one synth_stat.txt under {folder}, found {len(stats)}")
+    modules = parse_stat(stats[0])
+    top = find_top(modules)
+    cache = {}
+    whole = totals(modules, top, cache)
+    print(f"{folder.name}: {top}, {whole['cells']} cells ({whole['flops']} flops, {whole['buffers']} buffers, "
+          f"{whole['macros']} macros), {whole['area'] / 1e6:.3f} mm2")
 
-        paths = timing(folder / "timing.log")
-        for corner in ("slow", "fast"):
-            for check in ("setup", "hold"):
-                if (check, corner) not in paths:
-                    fail(f"no {check} report for corner {corner} in {folder / 'timing.log'}")
-                slack, start, end = paths[(check, corner)]
-                print(f"  {corner:5} {check:6} slack {slack:8.3f} ns  {start} -> {end}")
-                # Hold is repaired by the layout flow, so only setup is judged on the netlist.
-                if check == "setup" and slack < 0:
-                    failed = True
+    parent, units = units_of(modules, top)
+    print(f"  {'unit':52} {'cells':>8} {'flops':>7} {'buffers':>8} {'macros':>6} {'mm2':>7}")
+    for unit in units:
+        figures = totals(modules, unit, cache)
+        print(f"  {unit_label(unit):52} {figures['cells']:8} {figures['flops']:7} {figures['buffers']:8} "
+              f"{figures['macros']:6} {figures['area'] / 1e6:7.3f}")
+
+    failed = False
+    paths = timing(folder / "timing.log")
+    for corner in corners:
+        for check in ("setup", "hold"):
+            if (check, corner) not in paths:
+                raise ReportError(f"no {check} report for corner {corner} in {folder / 'timing.log'}")
+            slack, start, end = paths[(check, corner)]
+            print(f"  {corner:5} {check:6} worst slack {slack:8.3f} ns  {start} -> {end}")
+            # Hold is repaired in the layout, so only setup is judged on the netlist.
+            if check == "setup" and slack < 0:
+                failed = True
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folders", nargs="+", type=pathlib.Path)
+    parser.add_argument("--corners", default="slow fast")
+    args = parser.parse_args()
+
+    failed = []
+    for folder in args.folders:
+        try:
+            if report_variant(folder, args.corners.split()):
+                failed.append(folder.name)
+        except ReportError as error:
+            print(f"FAIL    synth {folder.name}: {error}")
+            return 1
     if failed:
-        fail("negative setup slack")
+        print(f"FAIL    synth: negative setup slack in {' '.join(failed)}")
+        return 1
+    print(f"PASS    synth {' '.join(folder.name for folder in args.folders)}")
     return 0
 
 

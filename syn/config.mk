@@ -5,15 +5,36 @@ include $(SOURCE_ROOT)/syn/macros.mk
 
 # DESIGN
 export PLATFORM = ihp-sg13g2
-export DESIGN_NICKNAME = mlw_tm_$(VARIANT)
+export DESIGN_NICKNAME = mlw_$(VARIANT)
 
-ifeq ($(VARIANT),small)
-export DESIGN_NAME = mlw_tm
-export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 32
+# Units are laid out on their own at 4 ports, 2 classes and 32 cells. The queue manager keeps 1,024
+# cells, so that its entry, record, count and stash RAMs land on macros as they do at full size.
+SMALL_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 32
 FILE_LIST = rtl/mlw_tm_small.f
+
+ifeq ($(VARIANT),v16)
+export DESIGN_NAME = mlw_tm_v16
+FILE_LIST = rtl/mlw_tm_v16.f
+else ifeq ($(VARIANT),v8)
+export DESIGN_NAME = mlw_tm_v8
+FILE_LIST = rtl/mlw_tm_v8.f
+else ifeq ($(VARIANT),small)
+export DESIGN_NAME = mlw_tm
+export VERILOG_TOP_PARAMS = $(SMALL_PARAMS)
+else ifeq ($(VARIANT),queue_manager)
+export DESIGN_NAME = mlw_queue_manager
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 1024
+export DIE_AREA = 0 0 1900 1500
+export CORE_AREA = 20 20 1880 1480
+else ifneq ($(filter $(VARIANT),egress replicator),)
+export DESIGN_NAME = mlw_$(VARIANT)
+export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2
+else ifeq ($(VARIANT),cell_buffer)
+export DESIGN_NAME = mlw_cell_buffer
+export VERILOG_TOP_PARAMS = NUM_CELLS 32
 else
-export DESIGN_NAME = mlw_tm_$(VARIANT)
-FILE_LIST = rtl/mlw_tm_$(VARIANT).f
+export DESIGN_NAME = mlw_$(VARIANT)
+export VERILOG_TOP_PARAMS = $(SMALL_PARAMS)
 endif
 
 # Sources in file-list order, nested lists expanded
@@ -23,8 +44,12 @@ export VERILOG_DEFINES = -DMLW_SYNTHESIS
 export SDC_FILE = $(SOURCE_ROOT)/syn/constraints.sdc
 
 # SYNTHESIS
+# The area script maps in minutes where the default five rounds of &if mapping take hours. Every
+# module keeps its hierarchy, so the report can give cells per unit.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export ABC_AREA = 1
+export SYNTH_HIERARCHICAL = 1
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export TMPDIR = /tmp
@@ -35,3 +60,14 @@ export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# FLOORPLAN
+ifeq ($(origin DIE_AREA),undefined)
+export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(SOURCE_ROOT)/syn/pdn.tcl
+
+# ROUTING
+export DETAILED_ROUTE_END_ITERATION = 30
