@@ -110,7 +110,7 @@ synth: flow-home
 	  mkdir -p $(BUILD)/syn/$$variant && \
 	  timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) synth \
 	    > $(BUILD)/syn/$$variant/flow.log 2>&1 || { echo "FAIL    synth $$variant (see $(BUILD)/syn/$$variant/flow.log)"; tail -n 25 $(BUILD)/syn/$$variant/flow.log; exit 1; }; \
-	  timeout 1800 $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant \
+	  timeout 1800 $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) \
 	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing \
 	    > $(BUILD)/syn/$$variant/timing.log 2>&1 || { echo "FAIL    timing $$variant (see $(BUILD)/syn/$$variant/timing.log)"; tail -n 25 $(BUILD)/syn/$$variant/timing.log; exit 1; }; \
 	done
@@ -128,7 +128,7 @@ pnr: flow-home
 	  mkdir -p $(PNR_BUILD)/$$variant && \
 	  timeout $(PNR_TIMEOUT) $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) finish \
 	    > $(PNR_BUILD)/$$variant/flow.log 2>&1 || { echo "FAIL    pnr $$variant (see $(PNR_BUILD)/$$variant/flow.log)"; tail -n 25 $(PNR_BUILD)/$$variant/flow.log; exit 1; }; \
-	  timeout 1800 $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant \
+	  timeout 1800 $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) \
 	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/layout_timing.tcl RUN_LOG_NAME_STEM=layout_timing \
 	    > $(PNR_BUILD)/$$variant/timing.log 2>&1 || { echo "FAIL    layout timing $$variant (see $(PNR_BUILD)/$$variant/timing.log)"; tail -n 25 $(PNR_BUILD)/$$variant/timing.log; exit 1; }; \
 	done

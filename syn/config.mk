@@ -8,7 +8,8 @@ export PLATFORM = ihp-sg13g2
 export DESIGN_NICKNAME = mlw_$(VARIANT)
 
 # Units are laid out on their own at 4 ports, 2 classes and 32 cells. The queue manager keeps 1,024
-# cells, so that its entry, record, count and stash RAMs land on macros as they do at full size.
+# cells, so that its entry, record, count and stash RAMs land on macros as they do at full size. The
+# cell buffer is laid out at full size, because at 32 cells its banks become 18,000 flops.
 SMALL_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 32
 FILE_LIST = rtl/mlw_tm_small.f
 
@@ -31,7 +32,9 @@ export DESIGN_NAME = mlw_$(VARIANT)
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2
 else ifeq ($(VARIANT),cell_buffer)
 export DESIGN_NAME = mlw_cell_buffer
-export VERILOG_TOP_PARAMS = NUM_CELLS 32
+export VERILOG_TOP_PARAMS = NUM_CELLS 4096
+export DIE_AREA = 0 0 4400 4400
+export CORE_AREA = 20 20 4380 4380
 else
 export DESIGN_NAME = mlw_$(VARIANT)
 export VERILOG_TOP_PARAMS = $(SMALL_PARAMS)
