@@ -100,7 +100,7 @@ FLOW_CORES ?= 3
 SYNTH_TIMEOUT ?= 10800
 FLOW_MAKE = nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk
 
-.PHONY: flow-home pnr gls
+.PHONY: flow-home synth-gates pnr gls
 
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL    $@ (FLOW_HOME does not name OpenROAD-flow-scripts)"; exit 1; }
@@ -115,6 +115,18 @@ synth: flow-home
 	    > $(BUILD)/syn/$$variant/timing.log 2>&1 || { echo "FAIL    timing $$variant (see $(BUILD)/syn/$$variant/timing.log)"; tail -n 25 $(BUILD)/syn/$$variant/timing.log; exit 1; }; \
 	done
 	@python3 scripts/synth_report.py $(addprefix $(BUILD)/syn/,$(SYNTH_VARIANTS))
+
+# Generic gates and flops per unit, without technology mapping, to find a unit that blows up.
+GATES_TIMEOUT ?= 3600
+
+synth-gates: $(addprefix $(BUILD)/gates/,$(addsuffix .txt,$(SYNTH_VARIANTS)))
+	@python3 scripts/synth_report.py --gates $^
+
+$(BUILD)/gates/%.txt: $(wildcard rtl/*.sv) syn/unit_gates.tcl
+	@mkdir -p $(dir $@)
+	@GATES_TOP=$($*_TOP) GATES_FILELIST=$($*_FILELIST) GATES_ARGS="$($*_PARAMS)" GATES_LIBERTY="$(SRAM_TYP_LIBS)" \
+	  GATES_REPORT=$@.tmp timeout $(GATES_TIMEOUT) nice yosys -c syn/unit_gates.tcl > $(BUILD)/gates/$*.log 2>&1 \
+	  && mv $@.tmp $@ || { echo "FAIL    synth-gates $* (see $(BUILD)/gates/$*.log)"; tail -n 25 $(BUILD)/gates/$*.log; exit 1; }
 
 # LAYOUT
 # The full block is far beyond what routes in an hour, so its units are laid out one by one at

@@ -4,7 +4,7 @@ import pathlib
 import re
 import sys
 
-FLOP_PATTERN = re.compile(r"^sg13g2_(dfrbp|dfrbpq|sdfbbp|dllr|dlhr|dlhq|dllrq|dlhrq|sdfrbp|sdfrbpq)_")
+FLOP_PATTERN = re.compile(r"^(sg13g2_(dfrbp|dfrbpq|sdfbbp|dllr|dlhr|dlhq|dllrq|dlhrq|sdfrbp|sdfrbpq)_|\$_(S?DFF|DFFE|SDFFC?E|ALDFF|DLATCH))")
 BUFFER_PATTERN = re.compile(r"^sg13g2_buf_")
 MACRO_PATTERN = re.compile(r"^RM_IHPSG13_")
 
@@ -21,33 +21,35 @@ class Module:
         self.submodules = {}
 
 
-def parse_stat(path):
-    text = path.read_text()
+def parse_stat(path, generic=False):
+    text = path.read_text().split("=== design hierarchy ===")[0]
     sections = re.split(r"^=== (\S+) ===$", text, flags=re.MULTILINE)
     modules = {}
     for name, body in zip(sections[1::2], sections[2::2]):
-        if name == "design hierarchy":
-            continue
         module = Module(name)
+        # Generic gates have no area, so only a mapped netlist reports one.
         area = re.search(r"^\s*Chip area for (?:top )?module '\\?(\S+)': ([0-9.]+)$", body, re.MULTILINE)
-        if not area:
+        if area:
+            module.area = float(area.group(2))
+        elif generic:
+            module.area = 0.0
+        else:
             raise ReportError(f"no chip area for module {name} in {path}")
-        module.area = float(area.group(2))
         in_submodules = False
         for line in body.split("Chip area")[0].splitlines():
             if not line.strip():
                 in_submodules = False
                 continue
-            if re.match(r"^\s+\d+\s+\S+\s+submodules$", line):
+            if re.match(r"^\s+\d+\s+(?:\S+\s+)?submodules$", line):
                 in_submodules = True
                 continue
-            row = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
+            row = re.match(r"^\s+(\d+)\s+(?:\S+\s+)?(\S+)$", line)
             if not row:
                 continue
             count, kind = int(row.group(1)), row.group(2)
             if in_submodules:
                 module.submodules[kind] = count
-            elif kind.startswith("sg13g2_") or MACRO_PATTERN.match(kind):
+            elif kind.startswith("sg13g2_") or MACRO_PATTERN.match(kind) or (generic and kind.startswith("$_")):
                 module.types[kind] = count
         modules[name] = module
     if not modules:
@@ -144,11 +146,37 @@ def report_variant(folder, corners):
     return failed
 
 
+def report_gates(path):
+    modules = parse_stat(path, generic=True)
+    top = find_top(modules)
+    cache = {}
+    whole = totals(modules, top, cache)
+    print(f"{path.stem}: {top}, {whole['cells']} generic gates ({whole['flops']} flops, {whole['macros']} macros)")
+    parent, units = units_of(modules, top)
+    print(f"  {'unit':52} {'gates':>8} {'flops':>7} {'macros':>6}")
+    for unit in units:
+        figures = totals(modules, unit, cache)
+        print(f"  {unit_label(unit):52} {figures['cells']:8} {figures['flops']:7} {figures['macros']:6}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folders", nargs="+", type=pathlib.Path)
     parser.add_argument("--corners", default="slow fast")
+    parser.add_argument("--gates", action="store_true", help="the arguments are generic gate statistics")
     args = parser.parse_args()
+
+    if args.gates:
+        try:
+            for path in args.folders:
+                if not path.is_file():
+                    raise ReportError(f"no gate statistics {path}")
+                report_gates(path)
+        except ReportError as error:
+            print(f"FAIL    synth-gates: {error}")
+            return 1
+        print(f"PASS    synth-gates {' '.join(path.stem for path in args.folders)}")
+        return 0
 
     failed = []
     for folder in args.folders:
