@@ -129,9 +129,9 @@ $(BUILD)/gates/%.txt: $(wildcard rtl/*.sv) syn/unit_gates.tcl
 	  && mv $@.tmp $@ || { echo "FAIL    synth-gates $* (see $(BUILD)/gates/$*.log)"; tail -n 25 $(BUILD)/gates/$*.log; exit 1; }
 
 # LAYOUT
-# The full block is far beyond what routes in an hour, so its units are laid out one by one at
-# reduced size (see the variants in syn/config.mk).
-PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr
+# The full block is far beyond what routes in an hour, so its units are laid out one by one, most at
+# reduced size (see the variants in syn/config.mk). Every unit but the reset synchronizer is listed.
+PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr cell_buffer
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_TIMEOUT ?= 7200
 
