@@ -33,7 +33,6 @@ module mlw_tm_gls_tb;
 
   logic out_of_reset = 1'b0;
   int errors = 0;
-  int sent = 0;
   int received = 0;
 
   always #(PERIOD / 2) clk = !clk;
@@ -122,9 +121,8 @@ module mlw_tm_gls_tb;
       s_axis_tkeep[7:0] = 8'hff;
       s_axis_tlast[0] = (beat == BEATS - 1);
       s_axis_tuser[TUSER_W-1:0] = TUSER_W'(1 << 1);
+      while (s_axis_tready[0] !== 1'b1) @(negedge clk);
       @(posedge clk);
-      while (s_axis_tready[0] !== 1'b1) @(posedge clk);
-      sent++;
     end
     @(negedge clk) s_axis_tvalid = '0;
 
