@@ -137,8 +137,8 @@ Cell reads
 
 The egress decides in cycle N-1 which cell is read in cycle N and presents it from flops
 (``egress_buffer_read_valid``, ``egress_buffer_read_cell``). The allocator treats that cell's bank as
-busy in cycle N. Data and the cell's link word appear on ``buffer_egress_data`` and
-``buffer_egress_link`` in cycle N+1 only. When the buffer could offer no cell in cycle N because every
+busy in cycle N. The cell's link word appears on ``buffer_egress_link`` in cycle N+1 only, and its
+data on ``buffer_egress_data`` in cycle N+2 only, from a register after the bank mux. When the buffer could offer no cell in cycle N because every
 ready free cell was in the read bank, it raises ``buffer_egress_avoid_valid`` with that bank in
 cycle N+1, and the egress must not choose a cell of that bank in that cycle. The link word read
 with a frame's last cell is undefined and is never used.
@@ -171,5 +171,32 @@ Headroom
 The cell headroom H must cover the cells that can be written between a pushout decision and the
 cycle in which its promise is counted, about ten cycles in this pipeline, as the admission engine's
 notes derive. We keep H at 32 cells, one maximum frame, or NUM_CELLS / 4 where that is smaller. The
-entry headroom H_e is 2 x NUM_PORTS, because two first cells can each promise NUM_PORTS entries
-before a pushed-out entry is counted free.
+entry headroom H_e is NUM_PORTS x NUM_PORTS, as the admission engine's notes derive from the
+broadcast bursts of every port.
+
+Size
+~~~~
+
+The table gives each unit's size before layout. The V16 column counts generic Yosys gates before
+technology mapping (``make synth-gates``), because the mapped V16 run did not finish. The V8 and
+small columns are SG13G2 cells after hierarchical synthesis with the area script (``make synth``).
+Both were measured on the admission engine as it was before its per-queue sums were made
+incremental, so its rows overstate the present unit.
+
+=============== ================== ========================== ==========================
+unit            V16 gates / flops  V8 cells / flops / buffers small cells / flops
+=============== ================== ========================== ==========================
+admission       211,960 / 6,572    204,527 / 3,384 / 75,833   20,571 / 678
+queue manager   104,992 / 14,993   150,833 / 9,743 / 69,414   35,951 / 5,251
+registers       81,167 / 14,539    74,322 / 7,449 / 12,426    16,222 / 1,565
+egress          77,432 / 21,630    77,003 / 10,842 / 5,517    28,837 / 4,886
+ingress         56,992 / 18,870    45,693 / 9,453 / 4,106     23,190 / 4,744
+cell buffer     6,136 / 444        8,083 / 444 / 623          105,929 / 19,437
+replicator      3,781 / 1,699      8,805 / 1,682 / 786        8,726 / 1,672
+whole block     542,462 / 78,749   569,269 / 42,999 / 168,705 239,429 / 38,235
+=============== ================== ========================== ==========================
+
+The V8 block also holds 78 SRAM macros, 25.21 mm2 in all. In the small build each data bank is
+exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes 18,432 of its flops.
+ABC's buffer pass builds chains rather than trees on wide fan-outs (about 60 large buffers on one
+class bit of the slot cell at V8), so the buffer counts overstate what layout will keep.
