@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import shutil
 import signal
 import subprocess
 import sys
@@ -13,6 +14,9 @@ import zlib
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_ROOTS = ("dv/unit", "dv/tb")
 KNOWN_FAILURES = "dv/known_failures.txt"
+
+# Line, branch and cover-property counts, with the testbench itself left out.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
 
 VERILATOR_FLAGS = [
     "--binary",
@@ -63,12 +67,12 @@ def test_seed(folder, name):
     return zlib.crc32(f"{folder} {name}".encode()) % 0x7FFFFFFF + 1
 
 
-def build(root, folder, build_dir, jobs, log_path):
+def build(root, folder, build_dir, jobs, log_path, extra_flags=()):
     """Build one test folder; return the simulator path, or None with the log holding the reason."""
     model_dir = pathlib.Path(os.path.relpath(build_dir / folder, root))
     (root / model_dir).mkdir(parents=True, exist_ok=True)
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
+    command = ["verilator", *VERILATOR_FLAGS, *extra_flags, "-j", str(jobs),
                "-f", f"{folder}/files.f", "-Mdir", str(model_dir), "-o", "simulator"]
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
@@ -84,10 +88,10 @@ def build(root, folder, build_dir, jobs, log_path):
     return binary
 
 
-def run_test(root, folder, binary, name, plusargs, timeout, log_path):
+def run_test(root, folder, binary, name, plusargs, timeout, log_path, extra_plusargs=()):
     """Run one test; return (status, detail) with status PASS, FAIL or TIMEOUT."""
     command = [str(binary), *plusargs, "+verilator+rand+reset+2",
-               f"+verilator+seed+{test_seed(folder, name)}"]
+               f"+verilator+seed+{test_seed(folder, name)}", *extra_plusargs]
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
@@ -119,10 +123,20 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit per test in seconds")
     parser.add_argument("--build", default="build")
+    parser.add_argument("--coverage", metavar="FOLDER",
+                        help="build with coverage into this folder and keep one data file per test")
     args = parser.parse_args()
 
     build_dir = ROOT / args.build
+    build_flags = []
+    coverage_dir = None
+    if args.coverage:
+        build_dir = ROOT / args.coverage
+        build_flags = COVERAGE_FLAGS
+        coverage_dir = build_dir / "data"
+        shutil.rmtree(coverage_dir, ignore_errors=True)
     log_dir = build_dir / "logs"
+    log_name = f"{args.coverage or args.build}/logs"
     known = read_known_failures(ROOT)
 
     # SELECTION
@@ -164,18 +178,27 @@ def main():
 
     def build_and_run(folder, tests, runner, build_jobs):
         started = time.time()
-        binary = build(ROOT, folder, build_dir, build_jobs, log_dir / folder / "build.log")
+        binary = build(ROOT, folder, build_dir, build_jobs, log_dir / folder / "build.log", build_flags)
         if binary is None:
             for name, _ in tests:
-                report(folder, name, "FAIL", f"build failed, see {args.build}/logs/{folder}/build.log",
+                report(folder, name, "FAIL", f"build failed, see {log_name}/{folder}/build.log",
                        time.time() - started)
             return []
         return [runner.submit(run_one, folder, binary, name, plusargs) for name, plusargs in tests]
 
     def run_one(folder, binary, name, plusargs):
         started = time.time()
+        coverage_plusargs = []
+        if coverage_dir:
+            data = coverage_dir / folder / f"{name}.dat"
+            data.parent.mkdir(parents=True, exist_ok=True)
+            coverage_plusargs = [f"+verilator+coverage+file+{data}"]
         status, detail = run_test(ROOT, folder, binary, name, plusargs, args.timeout,
-                                  log_dir / folder / f"{name}.log")
+                                  log_dir / folder / f"{name}.log", coverage_plusargs)
+
+        # A passing run writes its data at the end, and a failing one ends in $fatal and writes none.
+        if coverage_dir and status == "PASS" and not data.exists():
+            status, detail = "FAIL", "no coverage data written"
         report(folder, name, status, detail, time.time() - started)
 
     for folder, reason in broken:

@@ -1,0 +1,4 @@
+`verilator_config
+
+// TESTBENCH
+coverage_off -file "dv/*"
