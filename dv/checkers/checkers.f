@@ -12,3 +12,4 @@ dv/checkers/mlw_queue_manager_properties.sv
 dv/checkers/mlw_ram_fifo_checker.sv
 dv/checkers/mlw_replicator_checker.sv
 dv/checkers/mlw_tm_checker.sv
+dv/checkers/mlw_tm_cover.sv
