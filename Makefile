@@ -34,7 +34,7 @@ else \
 fi
 endef
 
-.PHONY: all lint elab test mutants synth clean
+.PHONY: all lint elab test coverage mutants synth clean
 
 all: lint elab test
 
@@ -67,6 +67,20 @@ elab-%-macros:
 test:
 	@python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build $(BUILD) \
 	  $(if $(TEST),--test $(TEST)) $(if $(DIR),--dir $(DIR))
+
+# COVERAGE
+# One coverage build per test folder, whose runs also give the test results.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+LINE_TARGET := 90
+BRANCH_TARGET := 90
+
+coverage:
+	@status=0; \
+	python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --coverage $(COVERAGE_DIR) || status=1; \
+	python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/data --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --out $(COVERAGE_DIR) --line-target $(LINE_TARGET) --branch-target $(BRANCH_TARGET) || status=1; \
+	exit $$status
 
 # MUTANTS
 mutants:
