@@ -514,3 +514,108 @@ v8_reset_multicast           605 copies in flight at the reset, every later copy
 
 In the V8 rate test the pushouts and the copies sent add up to the appends, so the removals set
 the rate there.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` over every unit and top-level test,
+and checks that the test plan's cover points are hit. It builds each test folder once with
+``--coverage-line --coverage-user`` and runs every test of the folder from that build, so one run
+gives both the test results, printed as by ``make test``, and the coverage. CI runs it in place of
+``make test``. ``dv/coverage/testbench.vlt`` turns coverage off for everything under ``dv/``, so the
+testbench, the model and the checkers add no line or branch points. The cover points are counted as
+user coverage all the same.
+
+Every test writes its own data file. A failing test ends in ``$fatal`` and writes none, so only
+passing tests count, and a test listed in the known failures adds nothing. ``scripts/coverage_report.py``
+merges the files. One source line appears in several builds, unit benches and parameter sets, under
+different instance paths and module names (``mlw_egress_port__L4``), so the script drops both and a
+point counts as hit when any copy of it was hit. It then removes the excluded points and takes the
+figures from ``verilator_coverage``. Verilator has a line point for each block of statements and each
+case item, and a branch point for each side of an ``if`` and of a ``?:``.
+
+The target passes when:
+
+* at least 90% of the line points are hit;
+* at least 90% of the branch points are hit;
+* every cover point of ``mlw_tm_cover`` is hit at least once.
+
+A cover point missing from the data fails as well, because it means the checker was not built in.
+The figures before the exclusions are printed too. The annotated sources are written to
+``<build>/coverage/annotated``, and the tests that hit each cover point to
+``<build>/coverage/cover_points.txt``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds every exclusion, one a line, with the file, a source line (or
+``*`` for the whole file) and the reason. A source line is matched by its text, so edits elsewhere in
+the file do not move it, and a function header stands for the whole function. An exclusion that no
+longer matches anything is printed as a note. The file now excludes:
+
+* the simulation models of the two RAM wrappers, which are not taped out;
+* the constant function that sets the protected-queue mask at elaboration;
+* the recovery branch of the egress port state machine for its unused encoding;
+* the pointer function of ``mlw_fifo``, whose wrap branch Verilator counts after its ``return``, so
+  it reads zero although the wrap is taken.
+
+Cover points
+~~~~~~~~~~~~
+
+``mlw_tm_cover`` is bound to ``mlw_tm`` and holds one cover property per corner case. It reads the
+top's nets and four internal nets (``u_cell_buffer.bank_ready``,
+``u_queue_manager.u_queue_state.append_removed``, ``u_admission.pending_q`` and
+``u_admission.u_pushout_engine.cells_short``). A copy counts as being sent from its first accepted
+beat to its tlast, and "full" means that the shared free cells, with the cells promised by pushouts,
+are at or below the headroom H.
+
+=================================== ==========================================================================
+cover point                         event
+=================================== ==========================================================================
+``cover_head_in_transmission``      a pushout is done on a queue while its port is sending a copy from the
+                                    same queue, so the next frame is the victim
+``cover_own_queue_victim``          a pushout is done on a queue that a frame still arriving has an accepted
+                                    copy for
+``cover_pushout_short_of_arrival``  a pushout is done whose frame has fewer cells than a frame still arriving
+                                    has already written
+``cover_reserve_rewrite_full``      a RESERVE value changes while the buffer is full
+``cover_reset_under_traffic``       rst_n is asserted while cells are in use
+``cover_first_cycle_beat``          after a reset under traffic, an ingress beat is accepted in the first
+                                    cycle after reset
+``cover_first_cycle_apb``           after a reset under traffic, an APB transfer starts in the first cycle
+                                    after reset
+``cover_removals_one_queue``        the dequeue and pushout ports both take a request for one queue in one
+                                    cycle
+``cover_append_emptied_queue``      an append to a one-frame queue whose frame is removed in the same cycle
+``cover_multicast_pushout_sending`` a multicast copy is pushed out while another port is sending a copy of
+                                    the same frame
+``cover_write_avoids_read_bank``    a cell is written while the read bank has free cells and exactly one
+                                    other bank has any
+``cover_error_destination``         an ingress frame with an empty destination bitmap
+``cover_error_length``              an ingress frame longer than 2,048 bytes
+``cover_error_keep``                an ingress frame with a bad tkeep
+=================================== ==========================================================================
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage`` (``JOBS=3``) on the 8-core machine, over the 129
+tests that passed. The seven known failures wrote no data.
+
+======================= ================================================= ========
+figure                  result                                            target
+======================= ================================================= ========
+line points             381 of 381 (100.0%), and 99.2% before exclusions  90%
+branch points           480 of 480 (100.0%), and 99.8% before exclusions  90%
+cover points            13 of 14 hit                                      all
+======================= ================================================= ========
+
+The run took 94 minutes while other builds kept the load average between 30 and 40. Building the
+14 test folders took most of it, and the tests themselves ran for 20 minutes in all.
+
+``cover_write_avoids_read_bank`` is not hit, so the target fails. No top-level test runs the free
+cells down to two banks while the reader is busy, because pushout keeps H shared cells free and
+the allocator spreads the free cells over the banks. A frame within its reserve is written while
+any cell is free, so a test on the small build can give one queue a RESERVE of 32 and send it frames
+of one to four cells from every source at line rate, while its port drains into a sink that is
+ready about half the cycles.
