@@ -82,7 +82,7 @@ def write_points(path, points):
 
 def summarize(data, annotated):
     """Return {line or branch: (hit, total)} from verilator_coverage, or None when it cannot run."""
-    command = ["verilator_coverage", "--annotate", str(annotated), str(data)]
+    command = ["verilator_coverage", "--annotate-all", "--annotate", str(annotated), str(data)]
     try:
         result = subprocess.run(command, capture_output=True, text=True)
     except FileNotFoundError:
