@@ -610,8 +610,11 @@ branch points           480 of 480 (100.0%), and 99.8% before exclusions  90%
 cover points            13 of 14 hit                                      all
 ======================= ================================================= ========
 
-The run took 94 minutes while other builds kept the load average between 30 and 40. Building the
-14 test folders took most of it, and the tests themselves ran for 20 minutes in all.
+From an empty build folder the run took 44 minutes of wall time and 74 minutes of CPU time, while
+other builds kept the load average between 9 and 43. Building the 14 test folders took most of it,
+and the tests themselves ran for 13 minutes in all. A coverage build of the small top level took
+184 s of CPU time against 165 s for the plain build, so running the tests from the coverage build
+costs CI about a tenth more than ``make test`` alone.
 
 ``cover_write_avoids_read_bank`` is not hit, so the target fails. No top-level test runs the free
 cells down to two banks while the reader is busy, because pushout keeps H shared cells free and
