@@ -1,4 +1,5 @@
 // Cover points of the test plan's corner cases, counted by make coverage.
+// verilator lint_off UNUSEDSIGNAL
 module mlw_tm_cover
   import mlw_pkg::*;
 #(
@@ -9,7 +10,6 @@ module mlw_tm_cover
     localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES),
     localparam int unsigned PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
     input logic rst_sync_n,
@@ -58,20 +58,17 @@ module mlw_tm_cover
 
     // CONFIGURATION AND ERRORS
     input count_t [NUM_QUEUES-1:0] csr_reserve,
-    input logic [NUM_PORTS-1:0] ingress_csr_error_destination,
-    input logic [NUM_PORTS-1:0] ingress_csr_error_length,
-    input logic [NUM_PORTS-1:0] ingress_csr_error_keep
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic   [ NUM_PORTS-1:0] ingress_csr_error_destination,
+    input logic   [ NUM_PORTS-1:0] ingress_csr_error_length,
+    input logic   [ NUM_PORTS-1:0] ingress_csr_error_keep
 );
 
   typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic port_index_t port_of(queue_id_t queue);
     return port_index_t'(int'(queue[QUEUE_INDEX_W-1:0]) / NUM_CLASSES);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // FRAMES BEING SENT
   // A copy is being sent from its first accepted beat to its tlast beat. A port asks for its
@@ -207,11 +204,16 @@ module mlw_tm_cover
   // WRITE BANK
   logic [NUM_BANKS-1:0] read_busy;
   logic [NUM_BANKS-1:0] write_banks;
+  logic read_bank_ready;
+  logic one_write_bank;
 
   always_comb begin
     read_busy = '0;
     read_busy[cell_bank(egress_buffer_read_cell)] = egress_buffer_read_valid;
     write_banks = buffer_bank_ready & ~read_busy;
+    read_bank_ready = egress_buffer_read_valid &&
+        buffer_bank_ready[cell_bank(egress_buffer_read_cell)];
+    one_write_bank = $onehot(write_banks);
   end
 
   // COVER POINTS
@@ -252,8 +254,7 @@ module mlw_tm_cover
 
   cover_write_avoids_read_bank :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
-      ingress_buffer_write_s1 && egress_buffer_read_valid
-      && buffer_bank_ready[cell_bank(egress_buffer_read_cell)] && $onehot(write_banks));
+      ingress_buffer_write_s1 && read_bank_ready && one_write_bank);
 
   cover_error_destination :
   cover property (@(posedge clk) disable iff (!rst_sync_n) ingress_csr_error_destination != '0);
@@ -265,6 +266,7 @@ module mlw_tm_cover
   cover property (@(posedge clk) disable iff (!rst_sync_n) ingress_csr_error_keep != '0);
 
 endmodule
+// verilator lint_on UNUSEDSIGNAL
 
 bind mlw_tm mlw_tm_cover #(
     .NUM_PORTS  (NUM_PORTS),
