@@ -13,3 +13,4 @@ dv/checkers/mlw_ram_fifo_checker.sv
 dv/checkers/mlw_replicator_checker.sv
 dv/checkers/mlw_tm_checker.sv
 dv/checkers/mlw_tm_ownership_checker.sv
+dv/checkers/mlw_tm_cover.sv
