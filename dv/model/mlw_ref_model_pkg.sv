@@ -35,7 +35,8 @@ package mlw_ref_model_pkg;
     EV_EGRESS_LAST,
     EV_CONFIG,
     EV_CHECK,
-    EV_RESET
+    EV_RESET,
+    EV_PUSHOUT
   } mlw_event_kind_e;
 
   typedef enum int {
@@ -63,6 +64,7 @@ package mlw_ref_model_pkg;
     bit error;
     int addr;
     int data;
+    int queue;
   endclass
 
   class mlw_model_frame;
@@ -80,6 +82,9 @@ package mlw_ref_model_pkg;
     int queued_mask;  // egress ports whose copy is still queued
     int copy_read[int];  // egress port to cells read, while that copy is sent
     int cells_freed;
+    bit certain;  // first-cell decision outside every margin
+    int ghost_cells;  // cells the block may still hold after an open drop
+    longint ended;  // cycle of its last cell at the port
     string note;  // state at the first-cell decision
   endclass
 
@@ -97,6 +102,17 @@ package mlw_ref_model_pkg;
     // Follow the frames seen at egress wherever timing leaves the decision open.
     bit follow_observed;
 
+    // The log carries the block's pushouts, so the model removes copies when the block did.
+    bit pushout_events;
+    int unplaced_pushouts;
+    int pushouts_above_headroom;
+    int worst_pushout_shared_free;
+
+    // Cells of never-sent frames that the model dropped at an open decision, which the block may
+    // still be writing or may have stored for a later pushout
+    int ghost_cells;
+    mlw_model_frame ghosts[$];
+
     int cell_headroom;
     int entry_headroom;
     int observed[longint];
@@ -108,6 +124,7 @@ package mlw_ref_model_pkg;
     int entry_margin;
     int used_margin;
     int room_margin;
+    int order_margin;  // frames ending closer than this may be appended in either order
 
     // CONFIGURATION
     bit pushout_enable;
@@ -147,6 +164,10 @@ package mlw_ref_model_pkg;
     int checks_done;
     string failures[$];
 
+    // Decisions between these cycles are printed
+    longint trace_from = -1;
+    longint trace_to = -1;
+
     function new(int ports, int classes, int cells, mlw_victim_mode_e mode);
       num_ports = ports;
       num_classes = classes;
@@ -160,6 +181,7 @@ package mlw_ref_model_pkg;
       entry_margin = 2 * ports;
       used_margin = 4;
       room_margin = used_margin + MAX_FRAME_CELLS;
+      order_margin = 4 * ports + 32;
       cell_headroom = (cells / 4 < 32) ? cells / 4 : 32;
       entry_headroom = 2 * ports;
       reserve = new[num_queues];
@@ -197,6 +219,8 @@ package mlw_ref_model_pkg;
       end
       frame_table.delete();
       arriving.delete();
+      ghost_cells = 0;
+      ghosts.delete();
       max_queue = 0;
       runner_up = 0;
       scan_pointer = 0;
@@ -216,6 +240,9 @@ package mlw_ref_model_pkg;
       victim_ratio_sum = 0.0;
       victim_ratio_count = 0;
       checks_done = 0;
+      unplaced_pushouts = 0;
+      pushouts_above_headroom = 0;
+      worst_pushout_shared_free = 0;
       failures.delete();
     endfunction
 
@@ -308,9 +335,15 @@ package mlw_ref_model_pkg;
     // ADMISSION
     // The bias moves every quantity that timing can blur by its margin: -1 is the strictest
     // view of the block's state, +1 the most lenient and 0 the model's own.
+    function int free_view_of(int bias);
+      int view = free_cells + bias * cell_margin;
+      if (bias < 0) view -= ghost_cells;
+      return clamp(view, 0, num_cells);
+    endfunction
+
     function void evaluate_first(mlw_model_frame f, int bias, output int mask, output bit write,
                                  output bit exempt);
-      int free_view = clamp(free_cells + bias * cell_margin, 0, num_cells);
+      int free_view = free_view_of(bias);
       int shared_view = clamp(free_view - held_cells(), 0, num_cells);
       int entries_view = clamp(free_entries() + bias * entry_margin, 0, num_cells);
       int shared_entries_view = clamp(entries_view - held_entries(), 0, num_cells);
@@ -378,7 +411,7 @@ package mlw_ref_model_pkg;
     endfunction
 
     function bit evaluate_cell(mlw_model_frame f, int bias);
-      int free_view = clamp(free_cells + bias * cell_margin, 0, num_cells);
+      int free_view = free_view_of(bias);
       int shared_view = clamp(free_view - held_cells(), 0, num_cells);
       if (f.within_reserve && reserve_open(f.charge_queue, bias) && free_view > 0) return 1'b1;
       return shared_view > 0;
@@ -392,6 +425,10 @@ package mlw_ref_model_pkg;
       f.cells_written++;
       free_cells--;
       for (int p = 0; p < num_ports; p++) if (f.copy_mask[p]) pending[queue_of(p, f.class_id)]++;
+    endfunction
+
+    function bit tracing();
+      return trace_from >= 0 && now >= trace_from && now <= trace_to;
     endfunction
 
     function void count_drops(mlw_model_frame f, int mask);
@@ -468,7 +505,8 @@ package mlw_ref_model_pkg;
           write_strict ? mask_strict : 0,
           write_loose ? mask_loose : 0
       );
-      if (mask_strict != mask_loose || write_strict != write_loose) begin
+      f.certain = mask_strict == mask_loose && write_strict == write_loose;
+      if (!f.certain) begin
         uncertain_decisions++;
         uncertain_first++;
         if (follow_observed) begin
@@ -476,10 +514,18 @@ package mlw_ref_model_pkg;
           if (write_strict != write_loose) write = (seen != 0);
         end
       end
+      if (tracing()) begin
+        $display("model cycle %0d: %s first cell, %s, %s", now, frame_name(f.key), f.note,
+                 (mask != 0 && write) ? "written" : "dropped");
+      end
 
       if (mask == 0 || !write) begin
         f.state = FRAME_DROPPED;
         count_drops(f, f.dest);
+        if (!f.certain && follow_observed) begin
+          track_ghost(f, 1);
+          if (event_in.last) end_ghost(f, event_in.cycle);
+        end
         return;
       end
       count_drops(f, f.dest & ~mask);
@@ -503,6 +549,11 @@ package mlw_ref_model_pkg;
 
     function void later_cell(mlw_model_frame f, mlw_model_event event_in);
       bit write_strict, write_loose, write;
+      if (f.ghost_cells != 0) begin
+        if (event_in.error) track_ghost(f, -f.ghost_cells);
+        else track_ghost(f, 1);
+        if (event_in.last && !event_in.error) end_ghost(f, event_in.cycle);
+      end
       if (f.state != FRAME_ARRIVING) return;
       if (event_in.error) begin
         abandon(f);
@@ -516,7 +567,18 @@ package mlw_ref_model_pkg;
         uncertain_decisions++;
         if (follow_observed) write = (seen_mask(f.key) != 0);
       end
+      if (tracing()) begin
+        $display(
+            "model cycle %0d: %s cell %0d, free %0d, held %0d, shared free %0d, %s%s",
+            now, frame_name(f.key), event_in.cell_index, free_cells, held_cells(), shared_free(),
+            write ? "written" : "dropped",
+            (write_strict != write_loose) ? " within margin" : "");
+      end
       if (!write) begin
+        if (write_strict != write_loose && follow_observed) begin
+          track_ghost(f, f.cells_written + 1);
+          if (event_in.last) end_ghost(f, event_in.cycle);
+        end
         abandon(f);
         count_drops(f, f.copy_mask);
         f.state = FRAME_DROPPED;
@@ -524,6 +586,33 @@ package mlw_ref_model_pkg;
       end
       write_cell(f);
       if (event_in.last) append(f);
+    endfunction
+
+    // A frame dropped at an open decision may still be written by the block until its last cell,
+    // and may then be stored until the block pushes it out. The pushout must come before any later
+    // frame of the same queue is sent, because pushout takes the head.
+    function void track_ghost(mlw_model_frame f, int cells);
+      f.ghost_cells += cells;
+      ghost_cells += cells;
+    endfunction
+
+    function void end_ghost(mlw_model_frame f, longint cycle);
+      f.ended = cycle;
+      ghosts.push_back(f);
+    endfunction
+
+    function bit ghost_in_queue(mlw_model_frame g, int q);
+      return g.class_id == q % num_classes && g.dest[q/num_classes];
+    endfunction
+
+    function void release_ghosts(int q, longint ended_by, bit oldest_only);
+      for (int i = 0; i < ghosts.size(); i++) begin
+        if (!ghost_in_queue(ghosts[i], q) || ghosts[i].ended > ended_by) continue;
+        track_ghost(ghosts[i], -ghosts[i].ghost_cells);
+        ghosts.delete(i);
+        if (oldest_only) return;
+        i--;
+      end
     endfunction
 
     function void append(mlw_model_frame f);
@@ -534,6 +623,7 @@ package mlw_ref_model_pkg;
         end
       end
       f.state = FRAME_STORED;
+      f.ended = now;
       for (int p = 0; p < num_ports; p++) begin
         int q;
         if (!f.copy_mask[p]) continue;
@@ -648,6 +738,10 @@ package mlw_ref_model_pkg;
         ) > 0) begin
           mlw_model_frame f = queues[q].items[0];
           if ((seen_mask(f.key) & (1 << port)) != 0) break;
+          if (tracing()) begin
+            $display("model cycle %0d: %s pushed out of queue %0d at shared free %0d", now,
+                     frame_name(f.key), q, shared_free());
+          end
           void'(unlink(f, port));
           pushout_count[q]++;
           pushouts++;
@@ -656,8 +750,41 @@ package mlw_ref_model_pkg;
       end
     endfunction
 
+    // The block's pushout takes the first copy of the queue that never left, because the copy
+    // ahead of it may already have been dequeued without its first beat at the port. Pushouts
+    // where the model's pool is above the headroom by more than the margin are only counted. A
+    // frame the model dropped at an open decision but the block stored and pushed out later keeps
+    // the model's free count high until that pushout, and a RESERVE write reaches the block's
+    // trigger three cycles after the model.
+    function void pushout_event(mlw_model_event event_in);
+      int q = event_in.queue;
+      int port = q / num_classes;
+      if (!follow_observed) return;
+      if (shared_free() > cell_headroom + cell_margin &&
+          shared_entries() > entry_headroom + entry_margin) begin
+        pushouts_above_headroom++;
+        if (shared_free() > worst_pushout_shared_free) worst_pushout_shared_free = shared_free();
+      end
+      foreach (queues[q].items[i]) begin
+        mlw_model_frame f = queues[q].items[i];
+        if ((seen_mask(f.key) & (1 << port)) != 0) continue;
+        if (tracing()) begin
+          $display("model cycle %0d: %s pushed out of queue %0d at shared free %0d", now,
+                   frame_name(f.key), q, shared_free());
+        end
+        void'(unlink(f, port));
+        pushout_count[q]++;
+        pushouts++;
+        release_cells(f);
+        return;
+      end
+      unplaced_pushouts++;
+      release_ghosts(q, now, 1'b1);
+    endfunction
+
     // EVENTS
     function void apply_config(int addr, int data);
+      if (tracing()) $display("model cycle %0d: write %04h with %0d", now, addr, data);
       if (addr == REG_CONTROL) pushout_enable = data[0];
       else if (addr >= REG_CLASS_LIMIT && addr < REG_CLASS_LIMIT + 4 * num_classes)
         class_limit[(addr-REG_CLASS_LIMIT)/4] = data & COUNT_MASK;
@@ -733,6 +860,7 @@ package mlw_ref_model_pkg;
         return;
       end
       f.copy_read[event_in.port] = 0;
+      release_ghosts(queue_of(event_in.port, f.class_id), f.ended - order_margin, 1'b0);
     endfunction
 
     function void egress_cell(mlw_model_event event_in);
@@ -766,10 +894,11 @@ package mlw_ref_model_pkg;
           reset_config();
           reset_state();
         end
+        EV_PUSHOUT: pushout_event(event_in);
         default: ;
       endcase
-      if (follow_observed) follow_pushout();
-      else run_pushout();
+      if (!follow_observed) run_pushout();
+      else if (!pushout_events) follow_pushout();
     endfunction
 
     // Replay a test's events. Copies still queued at the end were never sent by the block.

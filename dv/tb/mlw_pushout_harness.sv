@@ -275,6 +275,15 @@ module mlw_pushout_harness
     end
   end
 
+  // The model places the block's pushouts at the cycle of their response
+  function automatic void log_pushout(int q);
+    mlw_model_event e = new();
+    e.kind  = EV_PUSHOUT;
+    e.cycle = cycle;
+    e.queue = q;
+    scoreboard.events.push_back(e);
+  endfunction
+
   always @(posedge clk) begin
     if (!in_reset && pushout_valid && pushout_done) begin
       int q;
@@ -319,6 +328,7 @@ module mlw_pushout_harness
       ratio_count++;
       pushout_seen[q]++;
       pushout_total++;
+      log_pushout(q);
       pushout_run[q] = (pushout_last[q] == cycle - 1) ? pushout_run[q] + 1 : 1;
       if (pushout_run[q] > pushout_longest_run[q]) pushout_longest_run[q] = pushout_run[q];
       pushout_last[q] = cycle;
@@ -800,20 +810,30 @@ module mlw_pushout_harness
   endfunction
 
   // Replay the ports' events through the model, which must allow every loss the block showed
-  task automatic check_model();
+  task automatic run_model();
     int fates[longint];
     scoreboard.observed_fates(fates);
     model.observed = fates;
     model.follow_observed = 1'b1;
+    model.pushout_events = 1'b1;
     model.length_margin = cell_count(FRAME_MAX_BYTES) + 8;
+    if (!$value$plusargs("MODEL_TRACE_FROM=%d", model.trace_from)) model.trace_from = -1;
+    if (!$value$plusargs("MODEL_TRACE_TO=%d", model.trace_to)) model.trace_to = model.trace_from + 2000;
     model.run(scoreboard.events);
     figure("model following the ports, drops and pushouts", $sformatf(
-           "%0d and %0d, %0d of %0d decisions within the timing margin",
+           "%0d and %0d, %0d of %0d decisions within the timing margin, %0d pushouts of copies it had dropped",
            model.dropped_copies,
            model.pushouts,
            model.uncertain_decisions,
-           model.decisions
+           model.decisions,
+           model.unplaced_pushouts
            ));
+    figure("pushouts where the model's pool was above the headroom by more than the margin", $sformatf(
+           "%0d, largest shared free %0d", model.pushouts_above_headroom,
+           model.worst_pushout_shared_free));
+  endtask
+
+  task automatic report_model();
     if (model.failures.size() != 0) begin
       foreach (model.failures[i]) if (i < 20) $display("model: %s", model.failures[i]);
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -824,6 +844,11 @@ module mlw_pushout_harness
       end
       fail($sformatf("model: %s (%0d findings)", model.failures[0], model.failures.size()));
     end
+  endtask
+
+  task automatic check_model();
+    run_model();
+    report_model();
   endtask
 
   function automatic real victim_ratio();
