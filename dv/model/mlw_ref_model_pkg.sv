@@ -752,18 +752,19 @@ package mlw_ref_model_pkg;
 
     // The block's pushout takes the first copy of the queue that never left, because the copy
     // ahead of it may already have been dequeued without its first beat at the port. Pushouts
-    // where the model's pool is above the headroom by more than the margin are only counted. A
-    // frame the model dropped at an open decision but the block stored and pushed out later keeps
-    // the model's free count high until that pushout, and a RESERVE write reaches the block's
-    // trigger three cycles after the model.
+    // where the pool, less the cells of frames dropped at open decisions, is above the headroom by
+    // more than the margin are only counted, because a RESERVE write reaches the block's trigger
+    // three cycles after the model and a frame may be stored long after its open drop.
     function void pushout_event(mlw_model_event event_in);
       int q = event_in.queue;
       int port = q / num_classes;
+      int shared_low;
       if (!follow_observed) return;
-      if (shared_free() > cell_headroom + cell_margin &&
+      shared_low = clamp(free_cells - ghost_cells - held_cells(), 0, num_cells);
+      if (shared_low > cell_headroom + cell_margin &&
           shared_entries() > entry_headroom + entry_margin) begin
         pushouts_above_headroom++;
-        if (shared_free() > worst_pushout_shared_free) worst_pushout_shared_free = shared_free();
+        if (shared_low > worst_pushout_shared_free) worst_pushout_shared_free = shared_low;
       end
       foreach (queues[q].items[i]) begin
         mlw_model_frame f = queues[q].items[i];
