@@ -1538,6 +1538,453 @@ module mlw_pushout_harness
     pass();
   endtask
 
+  // PUSHOUT AND DEQUEUE OF ONE TRIAL
+  int trial_victim;
+  int trial_sender;
+  longint trial_first_pushout;
+  longint trial_dequeue;
+
+  always @(posedge clk) begin
+    if (!in_reset && trial_victim >= 0) begin
+      if (pushout_valid && pushout_done && pushout_queue == trial_victim && trial_first_pushout < 0)
+        trial_first_pushout = cycle;
+      if (dequeue_valid && dequeue_done && dequeue_queue == trial_sender && trial_dequeue < 0)
+        trial_dequeue = cycle;
+    end
+  end
+
+  // Status reads taken while the block is quiet also go to the model, which must agree exactly
+  task automatic read_shared_free_checked(output int value);
+    int free_cells;
+    int held_cells;
+    read_register(REG_FREE_CELLS, free_cells);
+    scoreboard.log_register(EV_CHECK, REG_FREE_CELLS, free_cells, cycle);
+    read_register(REG_HELD_CELLS, held_cells);
+    scoreboard.log_register(EV_CHECK, REG_HELD_CELLS, held_cells, cycle);
+    value = free_cells - held_cells;
+  endtask
+
+  task automatic read_shared_entries(output int value);
+    int free_entries;
+    int held_entries;
+    read_register(REG_FREE_ENTRIES, free_entries);
+    read_register(REG_HELD_ENTRIES, held_entries);
+    value = free_entries - held_entries;
+  endtask
+
+  // EGRESS RELEASE WHILE A PUSHOUT IS IN FLIGHT
+  localparam int RELEASE_TRIALS = 96;
+  localparam int RELEASE_DELAYS = 32;
+  localparam int RELEASE_FRAME_BYTES = 100;  // two cells, for the victim and the released frames
+  localparam int RELEASE_WINDOW = 8;
+
+  task automatic test_release_during_pushout();
+    int victim = queue_of(1, 0);
+    int trigger = queue_of(2, NUM_CLASSES - 1);
+    int sender = queue_of(4, 0);
+    int idle = queue_of(NUM_PORTS - 1, 0);
+    int sender_frames = RELEASE_TRIALS + 8;
+    int victim_frames = 2 * RELEASE_TRIALS + 48;
+    int offsets[$];
+    int wrong_count = 0;
+    int wrong_free = 0;
+    int near = 0;
+    string first_wrong;
+    mlw_pushout_model exact;
+    watchdog_limit = 1_000_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= (NUM_PORTS'(1) << 1) | (NUM_PORTS'(1) << 2) | (NUM_PORTS'(1) << 4);
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    // The sender's frames are charged to its reserve, so releasing one leaves shared free as it
+    // is. The trigger queue has no reserve, so its cell comes from the shared pool.
+    config_write(REG_RESERVE + 4 * trigger, 0);
+    config_write(REG_RESERVE + 4 * sender, 2 * sender_frames);
+    fill(5, sender_frames, RELEASE_FRAME_BYTES, 0, 4);
+    for (int i = 0; i < victim_frames; i++) fill((i % 2 == 0) ? 0 : 6, 1, RELEASE_FRAME_BYTES, 0, 1);
+    wait_ingress_idle();
+    repeat (50) @(posedge clk);
+    if (queue_length[sender] != 2 * sender_frames || queue_length[victim] != 2 * victim_frames) begin
+      fail($sformatf(
+           "testbench: sender and victim hold %0d and %0d cells after the fill, expected %0d and %0d",
+           queue_length[sender],
+           queue_length[victim],
+           2 * sender_frames,
+           2 * victim_frames
+           ));
+    end
+
+    // Each trial sets shared free to H + 1, so one trigger cell asks for exactly one pushout of
+    // two cells. The sender's port is released a swept number of cycles after the trigger.
+    for (int trial = 0; trial < RELEASE_TRIALS; trial++) begin
+      int delay = trial % RELEASE_DELAYS;
+      int pushed_before = pushout_seen[victim];
+      int pushed;
+      int shared;
+      int entries;
+      set_shared_free(idle, HEADROOM + 1);
+      read_shared_entries(entries);
+      if (entries <= 2 * NUM_PORTS + 8) begin
+        fail($sformatf("testbench: shared entries %0d, close to the entry headroom", entries));
+      end
+      trial_first_pushout = -1;
+      trial_dequeue = -1;
+      trial_sender = sender;
+      trial_victim = victim;
+      fork
+        traffic.add_directed(traffic.make_frame(3, 64, NUM_CLASSES - 1, 1 << 2));
+        begin
+          repeat (delay) @(posedge clk);
+          pause_directed[4] <= 1'b0;
+          repeat (4) @(posedge clk);
+          pause_directed[4] <= 1'b1;
+        end
+      join
+      repeat (40) @(posedge clk);
+      while (scoreboard.sending[4] || m_axis_tvalid[4]) @(posedge clk);
+      repeat (40) @(posedge clk);
+      trial_victim = -1;
+      pushed = pushout_seen[victim] - pushed_before;
+      read_shared_free_checked(shared);
+      if (trial_first_pushout >= 0 && trial_dequeue >= 0 &&
+          trial_dequeue >= trial_first_pushout - RELEASE_WINDOW &&
+          trial_dequeue <= trial_first_pushout + RELEASE_WINDOW)
+        near++;
+      if (pushed != 1 || shared != HEADROOM + 2) begin
+        offsets.push_back(int'(trial_dequeue - trial_first_pushout));
+        if (wrong_count == 0 && wrong_free == 0) begin
+          first_wrong = $sformatf(
+              "trial %0d (port released %0d cycles after the trigger, dequeue %0d cycles after the pushout): %0d pushouts, shared free %0d, expected one pushout and %0d",
+              trial,
+              delay,
+              trial_dequeue - trial_first_pushout,
+              pushed,
+              shared,
+              HEADROOM + 2
+          );
+        end
+        if (pushed != 1) wrong_count++;
+        else wrong_free++;
+      end
+    end
+    figure("sender dequeues near the victim's pushout", $sformatf(
+           "%0d of %0d trials within %0d cycles", near, RELEASE_TRIALS, RELEASE_WINDOW));
+    begin
+      string text = "";
+      foreach (offsets[i]) text = {text, $sformatf(" %0d", offsets[i])};
+      figure("sender dequeue cycle less pushout cycle in the wrong trials", text);
+    end
+    figure("trials with other than one pushout, with the wrong shared free", $sformatf(
+           "%0d, %0d", wrong_count, wrong_free));
+    config_write(REG_RESERVE + 4 * idle, 0);
+    drain();
+    check_statistics();
+
+    // Exact pushout on the same events, with the shared free read after every trial
+    exact = new(NUM_PORTS, NUM_CLASSES, NUM_CELLS, VICTIM_EXACT);
+    exact.replay(scoreboard.events);
+    figure("pushouts of the block and of the model with exact pushout, status reads that differ", $sformatf(
+           "%0d and %0d, %0d of %0d", pushout_total, exact.pushouts, exact.failures.size(),
+           exact.checks_done));
+    if (wrong_count != 0 || wrong_free != 0) begin
+      fail($sformatf("%0d of %0d trials wrong, first %s", wrong_count + wrong_free, RELEASE_TRIALS,
+                     first_wrong));
+    end
+    if (near == 0) begin
+      fail($sformatf("no dequeue of the sender came within %0d cycles of a pushout", RELEASE_WINDOW));
+    end
+
+    if (exact.failures.size() != 0) fail($sformatf("exact pushout model: %s", exact.failures[0]));
+    check_model();
+    pass();
+  endtask
+
+  // RESERVES REWRITTEN UNDER TAIL DROP WITH FRAMES IN FLIGHT
+  localparam int FLIGHT_SPARE = 200;
+  localparam int FLIGHT_WRITE_DELAY = 500;  // about half of a paced maximum frame
+  localparam int RESERVE_RAISE = 256;  // eight maximum frames
+  localparam int CUT_SHARED_FREE = 40;
+  localparam int CUT_DELAY = 200;  // about six cells of each exempt frame
+
+  // Maximum frames into the paused ports until shared free is a little above a target
+  task automatic fill_pool(int target);
+    int value;
+    int frames;
+    read_shared_free(value);
+    frames = (value - target - 2 * MAX_FRAME_CELLS) / MAX_FRAME_CELLS;
+    traffic.paced = 1'b0;
+    for (int i = 0; i < frames; i++) fill(i % NUM_PORTS, 1, FRAME_MAX_BYTES, 0, (i + 1) % NUM_PORTS);
+    wait_ingress_idle();
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Paced frames that keep the pool at its tail-drop limit
+  task automatic load_pool(int first_source, int last_source, int count, int class_id);
+    for (int s = first_source; s <= last_source; s++) begin
+      for (int i = 0; i < count; i++) begin
+        traffic.add_directed(traffic.make_frame(s, source_rng[s].range(1000, 1500), class_id,
+                                                1 << ((s + 1) % NUM_PORTS)));
+      end
+    end
+  endtask
+
+  task automatic test_tail_drop_reserves();
+    int idle = queue_of(NUM_PORTS - 1, 0);
+    int exempt_queue = queue_of(NUM_PORTS - 2, 1);
+    int group = NUM_PORTS / 2;
+    int exempt_count = NUM_PORTS / 4;
+    int exempt_reserve = MAX_FRAME_CELLS * exempt_count + 64;
+    mlw_frame raised[$];
+    mlw_frame exempt[$];
+    int raised_lost = 0;
+    int exempt_lost = 0;
+    longint raise_cycle;
+    longint cut_cycle;
+    string first_lost;
+    watchdog_limit = 600_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= '1;
+    traffic_enable <= 1'b1;
+    config_write(REG_CONTROL, 0);
+    pushout_forbidden_from = cycle + 1;
+    pushout_forbidden_until = longint'(1) << 62;
+
+    // RAISE
+    // Half the sources start a maximum frame with room for all of them, the rest follow and
+    // fill the pool to its limit, and an idle reserve is raised while the first frames arrive.
+    fill_pool(MAX_FRAME_CELLS * group + FLIGHT_SPARE);
+    set_shared_free(idle, MAX_FRAME_CELLS * group + FLIGHT_SPARE);
+    traffic.paced = 1'b1;
+    for (int s = 0; s < group; s++) begin
+      raised.push_back(traffic.make_frame(s, FRAME_MAX_BYTES, 1, 1 << ((s + 1) % NUM_PORTS)));
+      traffic.add_directed(raised[s]);
+    end
+    repeat (150) @(posedge clk);
+    load_pool(group, NUM_PORTS - 1, 3, 2);
+    repeat (FLIGHT_WRITE_DELAY - 150) @(posedge clk);
+    raise_cycle = cycle;
+    config_write(REG_RESERVE + 4 * idle, reserve_now[idle] + RESERVE_RAISE);
+    wait_ingress_idle();
+    config_write(REG_RESERVE + 4 * idle, 0);
+    drain();
+    pause_directed <= '1;
+    foreach (raised[i]) begin
+      if (raised[i].delivered != 0) continue;
+      if (raised_lost == 0) first_lost = frame_name(raised[i]);
+      raised_lost++;
+    end
+    figure("frames in flight lost at the reserve raise", $sformatf(
+           "%0d of %0d, raise in cycle %0d", raised_lost, raised.size(), raise_cycle));
+
+    // CUT
+    // Frames exempt on a reserve with little to spare are in flight when it is cut to zero. Maximum
+    // frames on other queues then start into the shared cells that the cut set free.
+    config_write(REG_RESERVE + 4 * exempt_queue, exempt_reserve);
+    fill_pool(CUT_SHARED_FREE);
+    set_shared_free(idle, CUT_SHARED_FREE);
+    traffic.paced = 1'b1;
+    for (int s = 0; s < exempt_count; s++) begin
+      exempt.push_back(traffic.make_frame(s, FRAME_MAX_BYTES, 1, 1 << (NUM_PORTS - 2)));
+      traffic.add_directed(exempt[s]);
+    end
+    repeat (CUT_DELAY) @(posedge clk);
+    cut_cycle = cycle;
+    config_write(REG_RESERVE + 4 * exempt_queue, 0);
+    for (int s = exempt_count; s < NUM_PORTS; s++) begin
+      fill(s, 2, FRAME_MAX_BYTES, 2, (s + 1) % NUM_PORTS);
+    end
+    wait_ingress_idle();
+    config_write(REG_RESERVE + 4 * idle, 0);
+    drain();
+    check_statistics();
+
+    foreach (exempt[i]) begin
+      if (exempt[i].delivered != 0) continue;
+      if (raised_lost + exempt_lost == 0) first_lost = frame_name(exempt[i]);
+      exempt_lost++;
+    end
+    figure("frames in flight lost at the reserve cut", $sformatf(
+           "%0d of %0d, cut in cycle %0d", exempt_lost, exempt.size(), cut_cycle));
+
+    // Both groups were admitted well inside the limits
+    run_model();
+    foreach (raised[i]) require_certain(raised[i]);
+    foreach (exempt[i]) require_certain(exempt[i]);
+    if (raised_lost + exempt_lost != 0) begin
+      fail($sformatf(
+           "%0d frames admitted in tail-drop mode were cut after a RESERVE write, first %s",
+           raised_lost + exempt_lost,
+           first_lost
+           ));
+    end
+    if (drop_sum == 0) fail("no copy was dropped, so the pool never reached its limit");
+    report_model();
+    pass();
+  endtask
+
+  // The model must find a group frame admitted at its first cell outside every margin
+  function automatic void require_certain(mlw_frame f);
+    if (!model.frame_table.exists(f.key) || !model.frame_table[f.key].certain ||
+        model.frame_table[f.key].copy_mask == 0) begin
+      fail($sformatf("testbench: %s was not admitted for certain in the model", frame_name(f)));
+    end
+  endfunction
+
+  // EVERY PORT TURNS OVER IN ONE CYCLE
+  localparam int TURNOVER_LIMIT = 2000;
+
+  longint turnover_end[NUM_PORTS];
+  longint turnover_next[NUM_PORTS];
+  longint turnover_key[NUM_PORTS];
+  bit turnover_watch;
+
+  initial turnover_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (turnover_watch) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (turnover_end[p] >= 0 && turnover_next[p] < 0 && m_axis_tvalid[p]) begin
+          turnover_next[p] = cycle;
+          turnover_key[p]  = frame_key(int'(m_axis_tdata[p][7:0]), int'(m_axis_tdata[p][63:32]));
+        end
+        if (turnover_end[p] < 0 && m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p])
+          turnover_end[p] = cycle;
+      end
+    end
+  end
+
+  function automatic bit turnover_done();
+    foreach (turnover_next[p]) if (turnover_next[p] < 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Ready percentage of the plain sinks, changed between edges so that every port sees it at once
+  task automatic set_ready(int percent);
+    @(posedge clk);
+    #1;
+    setup.plain_ready_percent = percent;
+  endtask
+
+  task automatic wait_every_port_valid(string what);
+    int waited = 0;
+    while (m_axis_tvalid != '1) begin
+      @(posedge clk);
+      if (++waited > TURNOVER_LIMIT) fail($sformatf("testbench: %s not reached", what));
+    end
+  endtask
+
+  task automatic test_protected_turnover();
+    int lengths[3] = '{64, 128, 512};
+    int spread_max = 0;
+    longint protected_gap_max = 0;
+    longint gap_max = 0;
+    longint protected_gap_sum = 0;
+    watchdog_limit = 400_000;
+    set_sinks(SINK_PLAIN);
+    setup.plain_ready_percent = 0;
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    for (int round = 0; round < NUM_PORTS; round++) begin
+      int port = round;
+      int waited = 0;
+      longint first_end;
+      longint last_end;
+      mlw_frame protected_frame;
+
+      // A one-cell frame presented on every port and held there by tready
+      for (int p = 0; p < NUM_PORTS; p++) fill((p + 1) % NUM_PORTS, 1, 64, 0, p);
+      wait_every_port_valid("a first beat on every port");
+
+      // Maximum frames behind them, and the protected frame queued after the port chose
+      for (int p = 0; p < NUM_PORTS; p++) fill((p + 1) % NUM_PORTS, 1, FRAME_MAX_BYTES, 0, p);
+      protected_frame = traffic.make_frame((port + 2) % NUM_PORTS, lengths[round % 3],
+                                           NUM_CLASSES - 1, 1 << port);
+      traffic.add_directed(protected_frame);
+      wait_ingress_idle();
+      repeat (100) @(posedge clk);
+
+      // Every port takes its last beat in the same cycle
+      foreach (turnover_end[p]) begin
+        turnover_end[p]  = -1;
+        turnover_next[p] = -1;
+      end
+      turnover_watch = 1'b1;
+      set_ready(100);
+      while (protected_frame.delivered == 0 || !turnover_done()) begin
+        @(posedge clk);
+        if (++waited > TURNOVER_LIMIT) fail("testbench: the turnover did not finish");
+      end
+      turnover_watch = 1'b0;
+      first_end = turnover_end[0];
+      last_end  = turnover_end[0];
+      foreach (turnover_end[p]) begin
+        if (turnover_end[p] < first_end) first_end = turnover_end[p];
+        if (turnover_end[p] > last_end) last_end = turnover_end[p];
+        if (turnover_next[p] - turnover_end[p] > gap_max) gap_max = turnover_next[p] - turnover_end[p];
+      end
+      if (last_end != first_end) begin
+        fail($sformatf(
+             "testbench: round %0d, the ports took their last beats from cycle %0d to %0d",
+             round,
+             first_end,
+             last_end
+             ));
+      end
+      if (turnover_key[port] != protected_frame.key) begin
+        fail($sformatf(
+             "port %0d: another frame started ahead of the protected %s after the turnover in cycle %0d",
+             port,
+             frame_name(
+                 protected_frame
+             ),
+             turnover_end[port]
+             ));
+      end
+      protected_gap_sum += turnover_next[port] - turnover_end[port];
+      if (turnover_next[port] - turnover_end[port] > protected_gap_max)
+        protected_gap_max = turnover_next[port] - turnover_end[port];
+
+      // Everything out before the next round
+      waited = 0;
+      while (scoreboard.outstanding != 0) begin
+        @(posedge clk);
+        if (++waited > 20 * TURNOVER_LIMIT) fail("testbench: the ports did not drain");
+      end
+      set_ready(0);
+      repeat (20) @(posedge clk);
+    end
+    set_ready(100);
+    drain();
+    check_statistics();
+    figure("protected frame's first beat after the turnover", $sformatf(
+           "mean %.1f, at most %0d cycles over %0d rounds, bound %0d",
+           real'(protected_gap_sum) / real'(NUM_PORTS),
+           protected_gap_max,
+           NUM_PORTS,
+           LATENCY_BOUND
+           ));
+    figure("any port's first beat after the turnover", $sformatf("at most %0d cycles", gap_max));
+    figure("protected-class ready cycles from E to first beat", $sformatf(
+           "at most %0d over %0d frames, bound %0d", latency_ready_max, latency_checked,
+           LATENCY_BOUND));
+    if (latency_violations != 0) begin
+      fail($sformatf(
+           "%0d protected-class frames over the latency bound, first %s",
+           latency_violations,
+           latency_first_violation
+           ));
+    end
+    if (latency_checked != NUM_PORTS) begin
+      fail($sformatf("testbench: %0d protected-class frames measured, expected %0d",
+                     latency_checked, NUM_PORTS));
+    end
+    if (drop_sum + pushout_sum != 0) fail("copies were lost with the buffer far from full");
+    check_model();
+    pass();
+  endtask
+
   // TEST SELECTION
   initial begin
     int cycles;
@@ -1571,6 +2018,7 @@ module mlw_pushout_harness
     multicast_percent = 0;
     multicast_frames = 0;
     multicast_copies = 0;
+    trial_victim = -1;
     $display("%s: seed %0d", test_name, seed);
 
     armed = 1'b0;
@@ -1598,6 +2046,9 @@ module mlw_pushout_harness
       "same_cycle_removal": test_same_cycle_removal();
       "max_paused_reserves": test_max_paused_reserves();
       "hot_spot_multicast": test_hot_spot_multicast((cycles != 0) ? cycles : 150_000);
+      "release_during_pushout": test_release_during_pushout();
+      "tail_drop_reserves": test_tail_drop_reserves();
+      "protected_turnover": test_protected_turnover();
       default: fail($sformatf("no test named %s", test));
     endcase
   end

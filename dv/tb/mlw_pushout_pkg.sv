@@ -75,6 +75,7 @@ package mlw_pushout_pkg;
         EV_EGRESS_CELL: send_cell(event_in);
         EV_EGRESS_LAST: send_last(event_in);
         EV_CONFIG: apply_config(event_in.addr, event_in.data);
+        EV_CHECK: check_register(event_in);
         EV_RESET: begin
           reset_config();
           reset_state();
