@@ -123,7 +123,14 @@ finding:
 
 Pushout is followed in the same way. While shared free cells or entries are within their margins
 of the headroom, a queued copy that never left and heads a queue that can be a victim is taken as
-pushed out.
+pushed out. The pushout harness logs every pushout of the block instead, and there the model
+removes a copy in the cycle of each pushout (see Pushout and isolation tests).
+
+A frame that never left and that the model dropped at an open decision may still be written by
+the block until its last cell, and the block may then hold it until a pushout. Its cells therefore
+count against free in the strict view until a pushout of its queue finds no other copy for the
+model to remove, or until a frame of the same queue that ended more than ``4 x NUM_PORTS + 32``
+cycles after it is sent. Pushout takes the head, so a stored frame is gone by then.
 
 Victim selection runs in two modes on the same event order. The exact mode takes a queue of the
 largest key. The quasi mode keeps Max by one comparison on each append and removal, and a scan of
@@ -271,6 +278,19 @@ must equal the copies that never left, PUSHOUT_COUNT must equal the pushouts see
 RX_FRAMES and TX_FRAMES must match the monitors, and FREE_CELLS and FREE_ENTRIES must read NUM_CELLS.
 The model then replays the events in its port-following mode and must allow every loss.
 
+Every pushout that is done is also written to the event log with its queue and cycle. At each one
+the model removes the first copy of that queue that never left. It cannot take the head, because
+the head in the model may be a copy that the egress port has already dequeued but whose first beat
+has not yet reached the port. When the model holds no such copy, the block had stored a frame that
+the model dropped at an open decision. That pushout is counted, and it takes the oldest such frame
+of the queue out of the strict view.
+
+The model also counts the pushouts that fall where its shared free, less the cells of frames it
+dropped at open decisions, and its shared entries are both above the headroom by more than their
+margins. The count is printed and does not fail the test. A RESERVE write reaches the block's
+trigger three cycles after it reaches the model, and a frame may be stored long after the model
+dropped it, so the count is not yet a clean check of the trigger.
+
 Use case 2 compares the block with the model running its own decisions. A subclass,
 ``mlw_pushout_model`` in ``mlw_pushout_pkg``, takes the block's arrivals and lets the model's egress
 ports send whenever the block's ports send. When the model no longer holds the copy that the block
@@ -328,6 +348,31 @@ hot_spot_multicast (V16, V8)     hot_spot with a quarter of the hot frames sent 
                                  within 10% (relative) of the model's exact pushout. The model appends all
                                  copies of a frame at once and keeps no replicator FIFO, and the test prints
                                  a note when it had to replace more than a tenth of the departures
+release_during_pushout (V16, V8) Two-cell frames, 240 in a paused victim queue and 104 in a paused queue
+                                 whose RESERVE covers them all, so that sending one of those leaves shared
+                                 free unchanged. Each of 96 trials sets shared free to H + 1, and a one-cell
+                                 protected frame (RESERVE 0) takes it to H, which calls for exactly one
+                                 pushout of two cells. The reserve queue's port is released for one frame 0
+                                 to 31 cycles after the trigger, so in some trials its egress release lands
+                                 while the pushout's cells are still promised. Every trial must make exactly
+                                 one pushout and leave shared free at H + 2. FREE_CELLS and HELD_CELLS read
+                                 after every trial also go to the model with exact pushout on the same
+                                 events, which must agree exactly
+tail_drop_reserves (V16, V8)     Pushout disabled and every port paused. Raise: maximum frames fill the pool
+                                 to shared free 16 x NUM_PORTS + 200, half the sources start a maximum frame
+                                 at line rate, the others follow with 1,000 to 1,500-byte frames that take
+                                 the pool to its tail-drop limit, and 500 cycles later the RESERVE of an idle
+                                 queue is raised by 256. Cut: NUM_PORTS / 4 maximum frames start exempt on a
+                                 RESERVE of 8 x NUM_PORTS + 64 with shared free at 40, the reserve is cut to
+                                 0 after 200 cycles, and every other source then sends two maximum frames.
+                                 No frame of either group may be lost, and the model must find each of them
+                                 admitted outside every margin
+protected_turnover (V16, V8)     Plain sinks hold tready low while every port presents a one-cell frame. A
+                                 maximum frame is then queued on every port, and a protected frame of 64, 128
+                                 or 512 bytes behind it on one port. tready rises on every port in one cycle,
+                                 so all ports take their tlast together and choose again. One round per
+                                 port. The protected frame must be the port's next frame and meet the
+                                 latency bound, with E at that tlast
 ================================ ===========================================================================
 
 ``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
@@ -336,47 +381,70 @@ queue.
 Results
 ~~~~~~~
 
-The figures below come from ``make test DIR=dv/tb/pushout_v16`` and ``DIR=dv/tb/pushout_v8``.
+The figures below come from ``make test DIR=dv/tb/pushout_v16`` and ``DIR=dv/tb/pushout_v8``, each
+test on the seed of its list line.
 
-============================================== ================== ==================
-figure                                         V16                V8
-============================================== ================== ==================
-hot_spot frame loss, block                     0.1697             0.1877
-hot_spot frame loss, model with exact pushout  0.1691             0.1866
-hot_spot loss relative to exact pushout        +0.4%              +0.6%
-mean victim length over longest queue length   0.992 (target 0.9) 0.999
-isolation protected-class loss                 0 of 87
-isolation pushouts checked against reserves    930, none below
-same_cycle_removal one-frame meetings          3 in 144 trials    3 in 144 trials
-same_cycle_removal pushouts above a reserve     4, 2 back to back  4, 2 back to back
-max_paused_reserves protected-class loss        0 of 64            0 of 64
-hot_spot_multicast copy loss, block             0.0914             0.1250
-hot_spot_multicast copy loss, exact pushout     0.0893             0.1236
-hot_spot_multicast loss relative to exact       +2.3%              +1.1%
-hot_spot_multicast mean victim over longest     0.994              0.994
-============================================== ================== ==================
+============================================== ====================== ======================
+figure                                         V16                    V8
+============================================== ====================== ======================
+hot_spot frame loss, block                     0.1691                 0.1872
+hot_spot frame loss, model with exact pushout  0.1689                 0.1861
+hot_spot loss relative to exact pushout        +0.1%                  +0.6%
+mean victim length over longest queue length   0.999 (target 0.9)     1.000
+isolation protected-class loss                 0 of 87                0 of 40
+isolation ready cycles from E, at most         10 (bound 64)          14
+isolation pushouts checked against reserves    940, none below        392, none below
+pushout_toggle pushouts before, off, after     47, 1, 203
+reserve_rewrite RESERVE writes and pushouts    224 and 486
+same_cycle_removal one-frame meetings          3 in 144 trials        3 in 144 trials
+same_cycle_removal pushouts above a reserve    4, 2 back to back      4, 2 back to back
+max_paused_reserves protected-class loss       0 of 64                0 of 64
+hot_spot_multicast copy loss, block            0.0914                 0.1250
+hot_spot_multicast copy loss, exact pushout    0.0893                 0.1236
+hot_spot_multicast loss relative to exact      +2.3%                  +1.1%
+hot_spot_multicast mean victim over longest    0.994                  0.994
+release_during_pushout trials, two pushouts    9 of 96                9 of 96
+tail_drop_reserves first frames cut at raise   5 of 8                 3 of 4
+protected_turnover protected first beat        mean 16.0, most 22     mean 11.0, most 14
+protected_turnover any port's first beat       most 37                most 21
+============================================== ====================== ======================
+
+The protected_turnover rows count cycles from the tlast that every port takes in the same cycle to
+the next first beat, and the bound is 64.
 
 Open findings:
 
-* isolation fails the latency bound on three of 80 frames. In the first, a protected-class frame for
-  port 2 has its ingress tlast in cycle 19,655 while the port is idle, a class 0 frame starts on the
-  port in cycle 19,663, and the protected frame starts only after that frame, in cycle 20,656. The
-  port chose before the protected copy was appended, and the interface specification counts E from
-  T in that case.
-* small_victims fails on V16 and V8. With the one-cell queue at about 1,600 cells and every other
-  queue at most 352, every third pushout goes to the 2,000-byte queue instead (on V16 the first in
-  cycle 1,982, after two back-to-back removals from the one-cell queue).
-* isolation fails the same way on V8 (two frames, the first for port 6 with tlast in cycle 4,305).
-* max_paused_reserves passes its own checks and then fails the model check on V16 (eight copies)
-  and V8 (three copies), which looks like the finding below. In the first V16 case the first
-  overload frame of source 4 (class 0, for port 3) starts at cycle 3,890 with shared free 220 and
-  key[Max] 0, and the block never sends it. On V8 the first case is at cycle 6,404 with shared
-  free 25.
-* The port-following model finds copies lost that it admits for certain in hot_spot, reserve_rewrite,
-  pushout_toggle and head_in_transmission (one to six copies per test). The block counts them in
-  DROP_COUNT, while the model with exact pushout drops none. The model removes every copy that never
-  left as soon as the pool is near the headroom, so its free count can run ahead of the block's, and
-  these findings do not yet separate a late-cell drop of the block from that effect.
+* small_victims fails on V16 and passes on V8. With 1,600 one-cell frames in one paused queue, the
+  block drops 6 of the 24 maximum frames, after 198 one-cell pushouts and none of another queue.
+* release_during_pushout fails on V16 and V8 in the same 9 of 96 trials, those in which the
+  sender's dequeue response comes 4 to 6 cycles before the pushout response. Two pushouts are made
+  and shared free ends at H + 4 instead of H + 2. The free record of the egress release has the
+  size of the pushout's promise and retires it, so the trigger sees the pool short again.
+* tail_drop_reserves fails on V16 and V8. Raising the idle reserve by 256 cells 500 cycles into the
+  first frames cuts 5 of 8 of them (V16) and 3 of 4 (V8), although all were admitted well inside the
+  limits. In the cut phase the admission checker's ``a_tail_drop_no_cut`` stops the run (V16 in
+  cycle 23,393, V8 in cycle 30,181). A frame admitted after the reserve was cut, with no RESERVE
+  write near its first cell, was cut when the exempt frames still arriving took the shared cells.
+  The interface specification does not yet say when a RESERVE write takes effect for frames in
+  flight.
+
+Resolved findings:
+
+* pushout_toggle, reserve_rewrite and max_paused_reserves (V16, and max_paused_reserves on V8) used
+  to fail on the model's check, and the model was wrong. It took every copy that never left as
+  pushed out as soon as the pool came near the headroom, often hundreds of copies in one event,
+  while the Pushout section of the interface specification removes one copy per cycle and only
+  while shared free plus the promised cells is at most H. In max_paused_reserves on V16 the model
+  removed 382 copies in cycle 4,153, while the block's first pushout came in cycle 4,266. Its free
+  count then ran ahead of the block's, so it admitted for certain later cells that the block had
+  rightly cut when shared free ran out (frame 4:154 and seven more). In reserve_rewrite it placed
+  only 2 of the 38 pushouts that the block made in cycles 50,055 to 50,126 after a reserve was
+  raised, and then refused for certain eight frames that the block admitted and sent. In
+  pushout_toggle it admitted for certain, in the tail-drop phase, frames that the block dropped
+  (the first, frame 15:66, at shared free 418). 42 of the block's later pushouts found no copy in
+  the model, so the block held frames that the model had dropped at open decisions, and the
+  model's free count was high by their cells through the tail-drop phase. The block's pushouts are
+  now logged and placed, and such frames are counted in the strict view, as described above.
 
 Multicast tests
 ---------------
