@@ -419,7 +419,12 @@ Open findings:
 * release_during_pushout fails on V16 and V8 in the same 9 of 96 trials, those in which the
   sender's dequeue response comes 4 to 6 cycles before the pushout response. Two pushouts are made
   and shared free ends at H + 4 instead of H + 2. The free record of the egress release has the
-  size of the pushout's promise and retires it, so the trigger sees the pool short again.
+  size of the pushout's promise and retires it, so the trigger sees the pool short again. The model
+  with exact pushout disagrees with the same 9 of the 192 status reads.
+* The count of pushouts above the headroom is not zero even where the model made no open decision
+  (v8_hot_spot, 54 pushouts with shared free up to 77 against a limit of 64). These may be pushouts
+  let through by the fault above, or a lag that the margin does not cover, and they have not been
+  traced.
 * tail_drop_reserves fails on V16 and V8. Raising the idle reserve by 256 cells 500 cycles into the
   first frames cuts 5 of 8 of them (V16) and 3 of 4 (V8), although all were admitted well inside the
   limits. In the cut phase the admission checker's ``a_tail_drop_no_cut`` stops the run (V16 in
