@@ -38,8 +38,13 @@ module mlw_pushout_engine
     output logic   pushout_issue
 );
 
+  localparam int unsigned RECENT_FRAMES = 4;  // multicast frames of the last pushouts
+  localparam int unsigned HOLD_CYCLES = 3;  // issue to the freed cells in shared free, less one
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
+
   logic request_valid_q;
   logic [INDEX_W-1:0] request_queue_q;
+  frame_desc_t issue_frame;
   frame_cells_t estimate;
   frame_cells_t estimate_q;
   logic awaiting_q;
@@ -48,6 +53,14 @@ module mlw_pushout_engine
   logic entries_short;
   logic promise_room;
   logic want;
+
+  logic issue_multicast;
+  logic likely_last;
+  logic [RECENT_FRAMES-1:0] recent_valid_q;
+  cell_id_t [RECENT_FRAMES-1:0] recent_frame_q;
+  count_t hold_cells_q;
+  logic [HOLD_W-1:0] hold_left_q;
+  count_t hold_view;
 
   logic response_unicast;
   frame_cells_t response_cells;
@@ -67,18 +80,63 @@ module mlw_pushout_engine
   // The queue manager shows a refreshed head in the cycle after a removal, so a valid head is the
   // frame the pushout port will remove. A head that is not valid belongs to an emptied queue, whose
   // pushout is cancelled, and a full frame is assumed until the response withdraws it.
+  assign issue_frame   = queue_head[request_queue_q].frame;
+
   always_comb begin
     if (!queue_head_valid[request_queue_q]) begin
       estimate = frame_cells_t'(MAX_FRAME_CELLS);
-    end else if (queue_head[request_queue_q].frame.multicast) begin
+    end else if (issue_frame.multicast) begin
       estimate = '0;
     end else begin
-      estimate = queue_head[request_queue_q].frame.cells;
+      estimate = issue_frame.cells;
+    end
+  end
+
+  // LIKELY LAST COPIES
+  // A multicast copy promises nothing, and its free reaches shared free a few cycles after the
+  // pushout, so one pushout per cycle would push out further copies blind. A copy whose frame lost
+  // another copy to one of the last few pushouts is taken as the last reference, and its cells are
+  // held against the trigger until they can show in shared free. A wrong guess, on a frame with
+  // three or more copies, only delays the next pushout by those cycles.
+  assign issue_multicast = pushout_issue && queue_head_valid[request_queue_q]
+      && issue_frame.multicast;
+
+  always_comb begin
+    likely_last = 1'b0;
+    for (int unsigned slot = 0; slot < RECENT_FRAMES; slot++) begin
+      if (recent_valid_q[slot] && (recent_frame_q[slot] == issue_frame.frame)) begin
+        likely_last = issue_multicast;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid_q <= '0;
+      recent_frame_q <= '0;
+    end else if (issue_multicast) begin
+      recent_valid_q <= {recent_valid_q[RECENT_FRAMES-2:0], 1'b1};
+      recent_frame_q <= {recent_frame_q[RECENT_FRAMES-2:0], issue_frame.frame};
+    end
+  end
+
+  assign hold_view = ((hold_left_q != '0) ? hold_cells_q : '0)
+      + (likely_last ? count_t'(issue_frame.cells) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left_q  <= '0;
+      hold_cells_q <= '0;
+    end else if (likely_last) begin
+      hold_left_q  <= HOLD_W'(HOLD_CYCLES);
+      hold_cells_q <= hold_view;
+    end else if (hold_left_q != '0) begin
+      hold_left_q <= hold_left_q - 1'b1;
     end
   end
 
   // TRIGGER
-  assign promised_view = promised_cells + (pushout_issue ? count_t'(estimate) : '0);
+  assign promised_view = promised_cells + hold_view + (pushout_issue ? count_t'(estimate) : '0);
   assign cells_short = ({1'b0, shared_free_cells} + {1'b0, promised_view}) <=
       (COUNT_W + 1)'(HEADROOM_CELLS);
   assign entries_short = ({1'b0, shared_entries} + (COUNT_W + 1)'(pushout_issue)) <=
@@ -154,6 +212,7 @@ module mlw_pushout_engine
           promise_full,
           response_frame.frame,
           response_frame.bytes,
+          issue_frame.bytes,
           free_record.tail,
           free_record.cells,
           free_record.charge
