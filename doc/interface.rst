@@ -173,7 +173,8 @@ key[q]          ``len[q] - reserve[q]`` when q is not a protected-class queue, h
 Max             the queue that victim selection names (MAX_QUEUE)
 H               the cell headroom: 32 cells, or NUM_CELLS / 4 where that is smaller (8 in the
                 small build)
-H_e             the entry headroom: NUM_PORTS x NUM_PORTS entries
+H_e             the entry headroom: the larger of 2 x NUM_PORTS and 45 - NUM_PORTS entries, or
+                NUM_CELLS / 4 where that is smaller (32 in V16, 37 in V8, 8 in the small build)
 =============== ================================================================================
 
 Entries are a second pool. Free entries are those in no queue and promised to no accepted copy.

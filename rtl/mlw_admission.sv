@@ -78,9 +78,17 @@ module mlw_admission
   localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1;
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
-  localparam int unsigned HEADROOM_ENTRIES = NUM_PORTS * NUM_PORTS;  // a broadcast first cell per port
+  localparam int unsigned MIN_FRAME_CYCLES = 43;  // 64 bytes, preamble and gap at 1 Gb/s
+  localparam int unsigned BURST_ENTRIES = MIN_FRAME_CYCLES - NUM_PORTS + 2;
+  localparam int unsigned PIPELINE_ENTRIES = 2 * NUM_PORTS;
+  localparam int unsigned HEADROOM_ENTRIES_FULL = (BURST_ENTRIES > PIPELINE_ENTRIES) ?
+      BURST_ENTRIES : PIPELINE_ENTRIES;
+  localparam int unsigned HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ?
+      NUM_CELLS / 4 : HEADROOM_ENTRIES_FULL;
   localparam int unsigned REMOVALS_PER_CYCLE = 2;  // dequeue port and pushout port
-  localparam int unsigned RESERVE_RESET = NUM_CELLS / (8 * NUM_PORTS);  // protected-class RESERVE
+  // The held totals start from the sum of the RESERVE reset values, so this must match the
+  // register block. The checker compares the totals with the full sums from the first cycle.
+  localparam int unsigned RESERVE_RESET = NUM_CELLS / (8 * NUM_PORTS);
   localparam int unsigned HELD_RESET = NUM_PORTS * RESERVE_RESET;
   localparam int unsigned FIFO_PROTECTED = 1;
   localparam int unsigned FIFO_OTHER = 0;
@@ -351,6 +359,8 @@ module mlw_admission
   // in the order free record, RESERVE write, slot, so only the slot terms wait for the decision.
   count_t free_used;
   count_t free_reserve;
+  held_t free_unused_old;
+  held_t free_unused_new;
   held_t free_delta;
   count_t write_used;
   count_t write_reserve;
@@ -361,14 +371,17 @@ module mlw_admission
   held_t raise_add;
   amount_t release_used;
   count_t release_reserve;
+  held_t release_unused_old;
+  held_t release_unused_new;
   held_t release_delta;
   logic charge_lands;
   held_t held_cells_next;
 
   assign free_used = used_q[free_queue];
   assign free_reserve = csr_reserve[free_queue];
-  assign free_delta = unused_reserve(free_reserve, {1'b0, free_used} - amount_t'(cells_freed)) -
-      unused_reserve(free_reserve, {1'b0, free_used});
+  assign free_unused_old = unused_reserve(free_reserve, {1'b0, free_used});
+  assign free_unused_new = unused_reserve(free_reserve, {1'b0, free_used} - amount_t'(cells_freed));
+  assign free_delta = free_unused_new - free_unused_old;
 
   assign write_used = used_q[write_queue];
   assign write_reserve = csr_reserve[write_queue];
@@ -384,9 +397,11 @@ module mlw_admission
       ((free_queue == slot_frame.charge_queue) ? amount_t'(cells_freed) : '0);
   assign release_reserve = (reserve_write && write_queue == slot_frame.charge_queue) ?
       csr_admission_reserve_value : column_reserve[charge_port];
-  assign release_delta = unused_reserve(release_reserve,
-                                        release_used - amount_t'(slot_frame.charged)) -
-      unused_reserve(release_reserve, release_used);
+  assign release_unused_old = unused_reserve(release_reserve, release_used);
+  assign release_unused_new = unused_reserve(
+      release_reserve, release_used - amount_t'(slot_frame.charged)
+  );
+  assign release_delta = release_unused_new - release_unused_old;
 
   // A cell is charged only below the reserve, so it lowers held by one, unless a RESERVE write
   // to the same queue in this cycle leaves it at or above the new reserve.
@@ -409,6 +424,8 @@ module mlw_admission
   count_t pushout_reserve;
   logic dequeue_given;
   logic pushout_given;
+  held_t entries_unused_old;
+  held_t entries_unused_new;
   held_t entries_write_delta;
   held_t held_entries_next;
 
@@ -428,9 +445,9 @@ module mlw_admission
       (dequeue_consumed < {1'b0, dequeue_reserve});
   assign pushout_given = queue_admission_response_valid && queue_admission_response_done &&
       (pushout_consumed < {1'b0, pushout_reserve});
-  assign entries_write_delta = write_valid_d1_q ?
-      unused_reserve(write_value_d1_q, write_consumed) -
-      unused_reserve(write_old_d1_q, write_consumed) : '0;
+  assign entries_unused_old = unused_reserve(write_old_d1_q, write_consumed);
+  assign entries_unused_new = unused_reserve(write_value_d1_q, write_consumed);
+  assign entries_write_delta = write_valid_d1_q ? entries_unused_new - entries_unused_old : '0;
 
   assign held_entries_next = held_entries_q + entries_write_delta + held_t'(dequeue_given) +
       held_t'(pushout_given) + held_t'(entries_given_d1_q) - held_t'(entries_taken_d1_q);
@@ -529,7 +546,9 @@ module mlw_admission
   assign shortfall_add = (tail_write_d1_q && HELD_W'(write_owed_d1_q) > write_unused_d1) ?
       HELD_W'(write_owed_d1_q) - write_unused_d1 : '0;
   assign shortfall_now = add_saturated(shortfall_q, shortfall_add);
-  assign tail_need = add_saturated(shortfall_now, HELD_W'(MAX_FRAME_CELLS) + HELD_W'(shared_rest_q));
+  assign tail_need = add_saturated(
+      shortfall_now, HELD_W'(shared_rest_q) + HELD_W'(MAX_FRAME_CELLS)
+  );
   assign tail_room = HELD_W'(shared_free) >= tail_need;
 
   // A raise at a full buffer can leave free below held. No frame is exempt until free covers
@@ -719,7 +738,7 @@ module mlw_admission
     logic owed_after;
 
     assign owed_before = owed_leaving && (slot_frame.charge_queue == queue_index_t'(queue));
-    assign owed_after = owed_entering && (frame_charge_queue == queue_index_t'(queue));
+    assign owed_after  = owed_entering && (frame_charge_queue == queue_index_t'(queue));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -759,8 +778,7 @@ module mlw_admission
       shortfall_q <= '0;
     end else begin
       guard_q <= guard_next;
-      raise_q <= (guard_next == '0) ? '0 :
-          add_saturated(raise_q, tail_write ? raise_add : '0);
+      raise_q <= (guard_next == '0) ? '0 : add_saturated(raise_q, tail_write ? raise_add : '0);
       shortfall_q <= (guard_next == '0) ? '0 : shortfall_now;
     end
   end

@@ -187,20 +187,29 @@ from the cycle of the request. With a release latency of about four cycles and a
 four, H = 32 has a margin of about 20 cells. The small build uses ``min(32, NUM_CELLS / 4)``, 8
 cells, because 32 would be its whole buffer and no frame outside a reserve could ever be admitted.
 
-H_e covers the entries that first cells take before the pushouts they start give entries back.
-Under broadcast overload the ingress ports end their frames at about the same rate, so a burst of
-up to NUM_PORTS first cells reaches the write slot in NUM_PORTS consecutive cycles, and each takes up
-to NUM_PORTS entries. A shortage seen in cycle x gives a removal at the end of x+1 and a free entry
-counted from x+2. Pushouts then give back one entry per cycle, NUM_PORTS - 2 entries over the burst.
-A copy outside its entry reserve is refused once the shared entries are used up, so for a whole
-burst to be accepted we need:
+H_e covers two needs. The first is the entries promised before a pushout's entry is back in
+``queue_free_entries``. A shortage seen in cycle x gives a removal at the end of x+1 and a free entry
+counted from x+2, and the first cells of cycles x and x+1 can promise up to NUM_PORTS entries each,
+which needs 2 x NUM_PORTS.
 
-``H_e >= NUM_PORTS x NUM_PORTS - (NUM_PORTS - 2)``
+The second is use case 4. At line rate a port ends a 64-byte frame every 43 cycles (84 bytes on the
+wire at 1 Gb/s are 672 ns), and under broadcast overload the ports can end their frames together, so
+up to NUM_PORTS first cells reach the slot in consecutive cycles and each asks for NUM_PORTS entries.
+Between bursts the pushouts stop once shared entries are above H_e, so a burst finds about H_e
+shared entries, and the pushouts it starts give back NUM_PORTS - 2 more while it lasts. A copy
+outside its entry reserve is refused once the shared entries are used up. To append one copy per
+cycle, the copies accepted in one burst must last until the next:
 
-We round this up to NUM_PORTS x NUM_PORTS (256, 64 and 16 entries). With the earlier
-H_e = 2 x NUM_PORTS only two frames of a V8 burst of eight broadcast frames found entries, and V8
-reached 0.58 appends per cycle under broadcast overload. The per-copy ranking is still what keeps
-the entry pool from going negative.
+``H_e + NUM_PORTS - 2 >= 43``
+
+H_e is the larger of 2 x NUM_PORTS and 45 - NUM_PORTS, and at most NUM_CELLS / 4 as for H, which
+gives 32 entries in V16, 37 in V8 and 8 in the small build. With the earlier H_e = 2 x NUM_PORTS the
+bound allows V8 about 22 copies per burst against 43, and V8 reached 0.58 appends per cycle. We tried NUM_PORTS x
+NUM_PORTS as well, which also reaches one append per cycle, but a RESERVE value holds cells and
+entries alike, so a large reserve that leaves few shared cells also leaves few shared entries, and
+with an H_e of 64 or 256 the entry trigger started pushouts that only the cell trigger should have
+started (``v8_same_cycle_removal`` and ``v16_same_cycle_removal`` failed). The per-copy ranking is
+still what keeps the entry pool from going negative.
 
 ========================================== ======================== ==========================
 figure                                     result                   measured by
@@ -255,10 +264,13 @@ moves the NUM_QUEUES-to-1 multiplexers in front of the key arithmetic, so six mu
 13 to 34 bits, about 6 x 21 x 127 more two-input multiplexer bits, against the 128 subtract,
 compare and select units saved. Keys in flops take 1,664 flops, and their update still needs the
 key arithmetic for every queue that an append, removal, head refresh or RESERVE write touches, which
-is again a multiplexer per event. Both estimates are larger than the 128 key units, and the key
-path (a subtract and a compare before the multiplexer and the tracker's compares) is short against
-the 15.6 ns clock. These are gate estimates, and no synthesis run has compared the three. V8's tree
-needs every key in any case.
+is again a multiplexer per event. Both estimates are larger than the 128 key units. These are gate
+estimates, and no synthesis run has compared the three. V8's tree needs every key in any case.
+
+The key path is a subtract and a compare in front of the tracker's multiplexers and compares. When
+the queue manager shows a refreshed head straight from the entry RAM, the key of a queue popped in
+the previous cycle starts from the RAM read data, which makes this path longer. It has not been
+timed.
 
 Maximum tree (V8)
 -----------------

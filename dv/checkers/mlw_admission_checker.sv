@@ -220,7 +220,7 @@ module mlw_admission_checker
   logic [NUM_PORTS-1:0][CLASS_INDEX_W-1:0] frame_class;
   logic slot_fires;
 
-  assign slot_port = ingress_admission_cell_s1.port[PORT_INDEX_W-1:0];
+  assign slot_port  = ingress_admission_cell_s1.port[PORT_INDEX_W-1:0];
   assign slot_fires = ingress_admission_valid_s1 && ingress_admission_fire_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -592,9 +592,9 @@ module mlw_admission_env
     end
 
     // pushout port
-    queue_admission_pushout_ready  = !quiet && chance(pushout_ready_percent);
+    queue_admission_pushout_ready = !quiet && chance(pushout_ready_percent);
     queue_admission_response_valid = response_next;
-    queue_admission_response_done  = response_next && response_next_done;
+    queue_admission_response_done = response_next && response_next_done;
     queue_admission_response_queue = queue_id_t'(response_next ? response_next_queue : 0);
     queue_admission_response_frame = '0;
     queue_egress_response_valid = dequeue_response_queue >= 0;
@@ -925,7 +925,7 @@ module mlw_admission_env
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
       end
       "reserve_cut": begin
-        if (model.count_shortfall_writes == 0) missing = "reserve cut below what exempt frames are owed";
+        if (model.count_shortfall_writes == 0) missing = "reserve cut below an owed rest";
         if (model.count_shortfall_refused == 0) missing = "first cell refused for a shortfall";
         if (model.count_kept_used == 0) missing = "exempt frame continued past a cut reserve";
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");

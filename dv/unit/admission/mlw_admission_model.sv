@@ -8,7 +8,11 @@ class mlw_admission_model #(
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam int PROTECTED = NUM_CLASSES - 1;
   localparam int HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
-  localparam int HEADROOM_ENTRIES = NUM_PORTS * NUM_PORTS;
+  localparam int BURST_ENTRIES = 43 - NUM_PORTS + 2;
+  localparam int HEADROOM_ENTRIES_FULL = (BURST_ENTRIES > 2 * NUM_PORTS) ? BURST_ENTRIES :
+      2 * NUM_PORTS;
+  localparam int HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ? NUM_CELLS / 4 :
+      HEADROOM_ENTRIES_FULL;
   localparam int FRAME_CELLS = 32;
   localparam int FIFO_DEPTH = 16;
   localparam int PROMISE_DEPTH = 16;
@@ -228,7 +232,9 @@ class mlw_admission_model #(
 
   function int held_cells_sum();
     int total = 0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) total += positive(reserve[queue] - used[queue]);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      total += positive(reserve[queue] - used[queue]);
+    end
     return total;
   endfunction
 
@@ -413,7 +419,7 @@ class mlw_admission_model #(
         free_cells >= held_cells_now + shortfall_now;
 
     expect_write = 0;
-    charge_now   = 0;
+    charge_now = 0;
     if (slot_error) begin
       expect_write = 0;
     end else if (slot_first) begin
@@ -537,8 +543,8 @@ class mlw_admission_model #(
       int queue = reserve_write_queue;
       int used_mid = used[queue] - ((free_valid && free_charge_target == queue) ?
           free_charge_cells : 0);
-      raise_add = positive(positive(reserve_write_value - used_mid) -
-          positive(reserve[queue] - used_mid));
+      raise_add =
+          positive(positive(reserve_write_value - used_mid) - positive(reserve[queue] - used_mid));
     end
 
     // slot
