@@ -173,8 +173,10 @@ key[q]          ``len[q] - reserve[q]`` when q is not a protected-class queue, h
 Max             the queue that victim selection names (MAX_QUEUE)
 H               the cell headroom: 32 cells, or NUM_CELLS / 4 where that is smaller (8 in the
                 small build)
-H_e             the entry headroom: the larger of 2 x NUM_PORTS and 45 - NUM_PORTS entries, or
-                NUM_CELLS / 4 where that is smaller (32 in V16, 37 in V8, 8 in the small build)
+H_e             the entry headroom: 2 x NUM_PORTS entries. For 43 cycles after a first cell
+                had a copy refused for lack of a free or shared entry, H_e is 45 - NUM_PORTS
+                where that is larger. Either value is taken as NUM_CELLS / 4 where that is
+                smaller (V16 32, V8 16 or 37, small build 8)
 =============== ================================================================================
 
 Entries are a second pool. Free entries are those in no queue and promised to no accepted copy.

@@ -79,12 +79,16 @@ module mlw_admission
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
   localparam int unsigned MIN_FRAME_CYCLES = 43;  // 64 bytes, preamble and gap at 1 Gb/s
+  localparam int unsigned DEMAND_W = $clog2(MIN_FRAME_CYCLES + 1);
   localparam int unsigned BURST_ENTRIES = MIN_FRAME_CYCLES - NUM_PORTS + 2;
   localparam int unsigned PIPELINE_ENTRIES = 2 * NUM_PORTS;
+  localparam int unsigned HEADROOM_ENTRIES_BASE = (NUM_CELLS / 4 < PIPELINE_ENTRIES) ?
+      NUM_CELLS / 4 : PIPELINE_ENTRIES;
   localparam int unsigned HEADROOM_ENTRIES_FULL = (BURST_ENTRIES > PIPELINE_ENTRIES) ?
       BURST_ENTRIES : PIPELINE_ENTRIES;
   localparam int unsigned HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ?
       NUM_CELLS / 4 : HEADROOM_ENTRIES_FULL;
+  localparam int unsigned HEADROOM_ENTRIES_RISE = HEADROOM_ENTRIES - HEADROOM_ENTRIES_BASE;
   localparam int unsigned REMOVALS_PER_CYCLE = 2;  // dequeue port and pushout port
   // The held totals start from the sum of the RESERVE reset values, so this must match the
   // register block. The checker compares the totals with the full sums from the first cycle.
@@ -165,6 +169,7 @@ module mlw_admission
   rank_t entries_returned_d1_q;
   rank_t entries_returned_d2_q;
   logic [NUM_PORTS-1:0] guard_q;
+  logic [DEMAND_W-1:0] demand_q;
   held_t raise_q;
   held_t shortfall_q;
 
@@ -839,6 +844,29 @@ module mlw_admission
     end
   end
 
+  // ENTRY DEMAND
+  // The engine compares shared entries with the burst headroom only for a frame period after a
+  // first cell had a copy refused for want of an entry. Otherwise the entries it sees are raised
+  // by the difference, so a large RESERVE that also leaves few shared entries does not start
+  // pushouts that the cell pool does not need.
+  logic   entry_refused;
+  count_t trigger_entries;
+
+  assign entry_refused = ingress_admission_valid_s1 && ingress_admission_fire_s1 &&
+      slot_cell.first && !slot_cell.error && ((candidate & ~accepted) != '0);
+  assign trigger_entries = shared_entries + ((demand_q != '0) ? '0 :
+      count_t'(HEADROOM_ENTRIES_RISE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demand_q <= '0;
+    end else if (entry_refused) begin
+      demand_q <= DEMAND_W'(MIN_FRAME_CYCLES);
+    end else if (demand_q != '0) begin
+      demand_q <= demand_q - 1'b1;
+    end
+  end
+
   // PUSHOUT
   queue_index_t pushout_queue;
   count_t promised_cells;
@@ -853,7 +881,7 @@ module mlw_admission
       .rst_n            (rst_n),
       .pushout_enable   (csr_pushout_enable),
       .shared_free_cells(shared_free),
-      .shared_entries   (shared_entries),
+      .shared_entries   (trigger_entries),
       .max_queue        (max_queue),
       .max_key_positive (max_key_positive),
       .queue_head       (queue_head),

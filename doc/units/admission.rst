@@ -202,14 +202,18 @@ cycle, the copies accepted in one burst must last until the next:
 
 ``H_e + NUM_PORTS - 2 >= 43``
 
-H_e is the larger of 2 x NUM_PORTS and 45 - NUM_PORTS, and at most NUM_CELLS / 4 as for H, which
-gives 32 entries in V16, 37 in V8 and 8 in the small build. With the earlier H_e = 2 x NUM_PORTS the
-bound allows V8 about 22 copies per burst against 43, and V8 reached 0.58 appends per cycle. We tried NUM_PORTS x
-NUM_PORTS as well, which also reaches one append per cycle, but a RESERVE value holds cells and
-entries alike, so a large reserve that leaves few shared cells also leaves few shared entries, and
-with an H_e of 64 or 256 the entry trigger started pushouts that only the cell trigger should have
-started (``v8_same_cycle_removal`` and ``v16_same_cycle_removal`` failed). The per-copy ranking is
-still what keeps the entry pool from going negative.
+The burst term matters only while broadcast copies are refused for want of entries. A RESERVE
+value holds cells and entries alike, so a large reserve that leaves few shared cells also leaves
+few shared entries. With a fixed H_e of 37, 64 or 256 the entry trigger then started pushouts that
+only the cell trigger should have started (``v8_same_cycle_removal`` failed with 37 and 64, and
+``v16_same_cycle_removal`` with 256). H_e is therefore 2 x NUM_PORTS, and it rises to
+45 - NUM_PORTS for 43 cycles after a first cell had a copy refused for lack of an entry. Both are
+capped at NUM_CELLS / 4 as H is, which gives 32 entries in V16 (the burst term is smaller there),
+16 or 37 in V8, and 8 in the small build. The pushout engine keeps one headroom parameter, the
+larger value, and outside that window we add the difference to the shared entries it sees. With the
+earlier fixed H_e = 2 x NUM_PORTS the bound allows V8 about 22 copies per burst against 43, and V8
+reached 0.58 appends per cycle. The per-copy ranking is still what keeps the entry pool from going
+negative.
 
 ========================================== ======================== ==========================
 figure                                     result                   measured by

@@ -13,6 +13,9 @@ class mlw_admission_model #(
       2 * NUM_PORTS;
   localparam int HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ? NUM_CELLS / 4 :
       HEADROOM_ENTRIES_FULL;
+  localparam int HEADROOM_ENTRIES_BASE = (NUM_CELLS / 4 < 2 * NUM_PORTS) ? NUM_CELLS / 4 :
+      2 * NUM_PORTS;
+  localparam int DEMAND_CYCLES = 43;
   localparam int FRAME_CELLS = 32;
   localparam int FIFO_DEPTH = 16;
   localparam int PROMISE_DEPTH = 16;
@@ -96,6 +99,7 @@ class mlw_admission_model #(
   int raise;
   int shortfall;
   int shortfall_pending;
+  int demand;
   bit request_valid;
   int request_queue;
   bit awaiting;
@@ -199,6 +203,7 @@ class mlw_admission_model #(
     raise = 0;
     shortfall = 0;
     shortfall_pending = 0;
+    demand = 0;
     request_valid = 0;
     request_queue = 0;
     awaiting = 0;
@@ -326,7 +331,8 @@ class mlw_admission_model #(
     view = promised + (issue ? estimate : 0);
     want = pushout_enable && key[expect_max_queue] > 0 &&
         (shared_free + view <= HEADROOM_CELLS ||
-         shared_entries + (issue ? 1 : 0) <= HEADROOM_ENTRIES) &&
+         shared_entries + (issue ? 1 : 0) <=
+         (demand > 0 ? HEADROOM_ENTRIES : HEADROOM_ENTRIES_BASE)) &&
         promises.size() + 2 <= PROMISE_DEPTH;
   endfunction
 
@@ -503,6 +509,13 @@ class mlw_admission_model #(
     bit tail_write = reserve_write_valid && !pushout_enable;
     int raise_add = 0;
     bit in_flight[NUM_PORTS];
+
+    // a copy refused for want of an entry raises the entry headroom for a frame period
+    if (slot_valid && fire && !slot_error && slot_first && cycle_refused_entries > 0) begin
+      demand = DEMAND_CYCLES;
+    end else if (demand > 0) begin
+      demand--;
+    end
 
     // coverage of the cycle
     if (slot_valid && fire && !slot_error) begin
