@@ -214,7 +214,8 @@ for the first cell, one of these holds:
 
 In tail-drop mode every first cell is checked, whether the frame is within reserve or not. A frame
 within reserve is exempt from the shared-free check when its charge queue's room is at least 32
-cells and free is at least held plus the shortfall (see RESERVE writes). Room is
+cells and free is at least 32 cells plus the rest of a maximum frame for every frame in flight
+(exempt or not, as defined below) plus the shortfall (see RESERVE writes). Room is
 ``reserve - used`` less the rest of a maximum frame for each exempt frame in flight that is charged
 to the same queue. Exemption is decided at the first cell, in either mode.
 For a frame in flight that is not exempt, the rest of a maximum frame is 32 less the cells it has
@@ -255,8 +256,9 @@ when it is dropped. A write in tail-drop mode sets two amounts:
 The raises and shortfalls of several writes add up. They all return to zero in the cycle after
 every frame in flight at any of those writes has ended, and they are zero after reset. A write in
 pushout mode sets neither amount and does not extend the time they are kept. A raise at a full
-buffer can also leave free below held, and then no new frame is exempt until free covers held
-again, because its room would not be backed by free cells.
+buffer can also leave free below held. Exemption then still holds only while free covers the frames
+in flight and the new frame, as stated under Every cell, so exempt frames on different queues never
+compete for the same free cells.
 
 For example, in V16 in tail-drop mode, free is 10 above held and port 3 has a frame in flight that
 is not exempt and has 10 cells still to come. Raising RESERVE[5] from 0 to 20 while used[5] is 0

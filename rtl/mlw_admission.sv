@@ -159,6 +159,7 @@ module mlw_admission
   slot_count_t [1:0] fifo_slots_q;
   need_t shared_rest_q;
   owed_t [NUM_QUEUES-1:0] reserved_rest_q;
+  owed_t owed_total_q;
   held_t held_cells_q;
   held_t held_cells_d1_q;
   held_t held_cells_d2_q;
@@ -556,10 +557,12 @@ module mlw_admission
   );
   assign tail_room = HELD_W'(shared_free) >= tail_need;
 
-  // A raise at a full buffer can leave free below held. No frame is exempt until free covers
-  // held again, because its room would not be backed by free cells.
-  assign reserves_backed = {1'b0, HELD_W'(buffer_free_cells)} >=
-      {1'b0, held_cells_q} + {1'b0, shortfall_now};
+  // A frame is exempt only while free covers a maximum frame and what every frame in flight may
+  // still take. Reserve alone is not enough after a raise at a full buffer, where free can fall
+  // below held and exempt frames on different queues would compete for the same free cells.
+  assign reserves_backed = {1'b0, HELD_W'(buffer_free_cells)} >= {1'b0, add_saturated(
+      tail_need, HELD_W'(owed_total_q)
+  )};
 
   // WRITE OR DROP
   always_comb begin
@@ -735,6 +738,15 @@ module mlw_admission
       shared_rest_q <= shared_rest_q
           - ((slot_frame.active && !slot_frame.exempt) ? need_t'(rest_before) : '0)
           + ((rest_after_valid && !frame_exempt) ? need_t'(rest_after) : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_total_q <= '0;
+    end else if (owed_leaving || owed_entering) begin
+      owed_total_q <= owed_total_q - (owed_leaving ? owed_t'(rest_before) : '0) +
+          (owed_entering ? owed_t'(rest_after) : '0);
     end
   end
 

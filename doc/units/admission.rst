@@ -69,9 +69,11 @@ the free entries and, when it is outside its entry reserve, its rank among the o
 below the shared entries. The frame is within reserve when every accepted queue has
 ``used < reserve``, and its charge queue is the lowest accepted queue.
 
-A first cell within reserve is exempt when its charge queue has
-``used + reserved_rest + 32 <= reserve`` and free is at least ``held_cells`` plus the shortfall. The exempt flag is decided in both modes and kept for the
-whole frame, so the running totals do not depend on when the pushout enable changes.
+A first cell within reserve is exempt when its charge queue has ``used + reserved_rest + 32 <=
+reserve`` and free is at least ``32 + owed_total + shared_rest + shortfall``, where ``owed_total``
+is a running total of ``reserved_rest`` over the queues. The exempt flag is decided in both modes
+and kept for the whole frame, so the running totals do not depend on when the pushout enable
+changes.
 
 The first cell is then decided as follows:
 
@@ -162,10 +164,13 @@ register them after the cycle's events together with the new value, and the shor
 the next cycle. The first cell decided in that cycle sees ``shortfall_q`` plus this addition.
 
 A raise at a full buffer can leave free below ``held_cells``. The reserves are then not backed by
-free cells, and an exempt frame admitted on the new room could take the cells that the frames in
-flight need. So a frame is exempt only while free covers ``held_cells`` plus the shortfall. Without
-RESERVE writes this always holds, because free starts at or above held and only a charged cell,
-which lowers both, or a cell taken from shared free can lower it.
+free cells, and exempt frames on different queues could compete for the same free cells. So a frame
+is exempt only while free covers a maximum frame, the rests of all frames in flight and the
+shortfall. Every written cell lowers free and some frame's remaining need by one each, so the cover
+holds for the frames in flight until they end. Without RESERVE writes it follows from the room test
+and ``free >= held + shared_rest``, so it changes nothing there. We first tested ``free >= held``
+instead, but that refuses an in-reserve protected-class frame whenever a raise on another queue
+leaves held above free, although its own reserve is untouched.
 
 The raise and shortfall saturate at all ones, which a long series of writes while one frame stays
 in flight could otherwise wrap.
@@ -287,8 +292,9 @@ Checker
 -------
 
 ``mlw_admission_checker`` is bound into every instance. It checks exactly one of write and drop
-while the slot is valid and neither otherwise, drop on error cells, both running totals against
-the full sums (cells in the same cycle, entries one cycle late), both status registers against
+while the slot is valid and neither otherwise, drop on error cells, the three running totals
+against the full sums (held cells and ``owed_total`` in the same cycle, held entries one cycle
+late), both status registers against
 the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
 first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above

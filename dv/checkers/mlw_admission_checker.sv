@@ -57,7 +57,8 @@ module mlw_admission_checker
     input logic [NUM_QUEUES-1:0][OWED_W-1:0] reserved_rest_q,
     input count_t promised_cells,
     input logic [HELD_W-1:0] held_cells_q,
-    input logic [HELD_W-1:0] held_entries_q
+    input logic [HELD_W-1:0] held_entries_q,
+    input logic [OWED_W-1:0] owed_total_q
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -67,6 +68,7 @@ module mlw_admission_checker
 
   int unsigned held_cells_now;
   int unsigned held_entries_now;
+  int unsigned owed_total_now;
   int unsigned key_now[NUM_QUEUES];
   int unsigned key_largest;
   logic keys_changed;
@@ -161,6 +163,16 @@ module mlw_admission_checker
   a_held_entries_total :
   assert property (@(posedge clk) disable iff (!rst_n)
     cycles_out_of_reset >= 1 |-> int'(held_entries_q) == held_entries_past1);
+
+  always_comb begin
+    owed_total_now = 0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      owed_total_now += int'(reserved_rest_q[queue]);
+    end
+  end
+
+  a_owed_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(owed_total_q) == owed_total_now);
 
   // Removals seen in one cycle are on different queues.
   a_removals_distinct :
@@ -355,5 +367,6 @@ bind mlw_admission mlw_admission_checker #(
     .reserved_rest_q               (reserved_rest_q),
     .promised_cells                (promised_cells),
     .held_cells_q                  (held_cells_q),
-    .held_entries_q                (held_entries_q)
+    .held_entries_q                (held_entries_q),
+    .owed_total_q                  (owed_total_q)
 );

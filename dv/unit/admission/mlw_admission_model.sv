@@ -421,11 +421,17 @@ class mlw_admission_model #(
       end
     end
 
-    exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS &&
-        free_cells >= held_cells_now + shortfall_now;
+    begin
+      int claimed = FRAME_CELLS + shortfall_now;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (frame_active[other]) claimed += rest_of(other);
+      end
+      exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS &&
+          free_cells >= claimed;
+    end
 
     expect_write = 0;
-    charge_now = 0;
+    charge_now   = 0;
     if (slot_error) begin
       expect_write = 0;
     end else if (slot_first) begin
