@@ -79,9 +79,21 @@ module mlw_admission
   localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1;
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
-  localparam int unsigned HEADROOM_ENTRIES = NUM_PORTS * NUM_PORTS;  // a broadcast first cell per port
+  localparam int unsigned MIN_FRAME_CYCLES = 43;  // 64 bytes, preamble and gap at 1 Gb/s
+  localparam int unsigned DEMAND_W = $clog2(MIN_FRAME_CYCLES + 1);
+  localparam int unsigned BURST_ENTRIES = MIN_FRAME_CYCLES - NUM_PORTS + 2;
+  localparam int unsigned PIPELINE_ENTRIES = 2 * NUM_PORTS;
+  localparam int unsigned HEADROOM_ENTRIES_BASE = (NUM_CELLS / 4 < PIPELINE_ENTRIES) ?
+      NUM_CELLS / 4 : PIPELINE_ENTRIES;
+  localparam int unsigned HEADROOM_ENTRIES_FULL = (BURST_ENTRIES > PIPELINE_ENTRIES) ?
+      BURST_ENTRIES : PIPELINE_ENTRIES;
+  localparam int unsigned HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ?
+      NUM_CELLS / 4 : HEADROOM_ENTRIES_FULL;
+  localparam int unsigned HEADROOM_ENTRIES_RISE = HEADROOM_ENTRIES - HEADROOM_ENTRIES_BASE;
   localparam int unsigned REMOVALS_PER_CYCLE = 2;  // dequeue port and pushout port
-  localparam int unsigned RESERVE_RESET = NUM_CELLS / (8 * NUM_PORTS);  // protected-class RESERVE
+  // The held totals start from the sum of the RESERVE reset values, so this must match the
+  // register block. The checker compares the totals with the full sums from the first cycle.
+  localparam int unsigned RESERVE_RESET = NUM_CELLS / (8 * NUM_PORTS);
   localparam int unsigned HELD_RESET = NUM_PORTS * RESERVE_RESET;
   localparam int unsigned FIFO_PROTECTED = 1;
   localparam int unsigned FIFO_OTHER = 0;
@@ -148,6 +160,7 @@ module mlw_admission
   slot_count_t [1:0] fifo_slots_q;
   need_t shared_rest_q;
   owed_t [NUM_QUEUES-1:0] reserved_rest_q;
+  owed_t owed_total_q;
   held_t held_cells_q;
   held_t held_cells_d1_q;
   held_t held_cells_d2_q;
@@ -158,6 +171,7 @@ module mlw_admission
   rank_t entries_returned_d1_q;
   rank_t entries_returned_d2_q;
   logic [NUM_PORTS-1:0] guard_q;
+  logic [DEMAND_W-1:0] demand_q;
   held_t raise_q;
   held_t shortfall_q;
 
@@ -352,6 +366,8 @@ module mlw_admission
   // in the order free record, RESERVE write, slot, so only the slot terms wait for the decision.
   count_t free_used;
   count_t free_reserve;
+  held_t free_unused_old;
+  held_t free_unused_new;
   held_t free_delta;
   count_t write_used;
   count_t write_reserve;
@@ -362,14 +378,17 @@ module mlw_admission
   held_t raise_add;
   amount_t release_used;
   count_t release_reserve;
+  held_t release_unused_old;
+  held_t release_unused_new;
   held_t release_delta;
   logic charge_lands;
   held_t held_cells_next;
 
   assign free_used = used_q[free_queue];
   assign free_reserve = csr_reserve[free_queue];
-  assign free_delta = unused_reserve(free_reserve, {1'b0, free_used} - amount_t'(cells_freed)) -
-      unused_reserve(free_reserve, {1'b0, free_used});
+  assign free_unused_old = unused_reserve(free_reserve, {1'b0, free_used});
+  assign free_unused_new = unused_reserve(free_reserve, {1'b0, free_used} - amount_t'(cells_freed));
+  assign free_delta = free_unused_new - free_unused_old;
 
   assign write_used = used_q[write_queue];
   assign write_reserve = csr_reserve[write_queue];
@@ -385,9 +404,11 @@ module mlw_admission
       ((free_queue == slot_frame.charge_queue) ? amount_t'(cells_freed) : '0);
   assign release_reserve = (reserve_write && write_queue == slot_frame.charge_queue) ?
       csr_admission_reserve_value : column_reserve[charge_port];
-  assign release_delta = unused_reserve(release_reserve,
-                                        release_used - amount_t'(slot_frame.charged)) -
-      unused_reserve(release_reserve, release_used);
+  assign release_unused_old = unused_reserve(release_reserve, release_used);
+  assign release_unused_new = unused_reserve(
+      release_reserve, release_used - amount_t'(slot_frame.charged)
+  );
+  assign release_delta = release_unused_new - release_unused_old;
 
   // A cell is charged only below the reserve, so it lowers held by one, unless a RESERVE write
   // to the same queue in this cycle leaves it at or above the new reserve.
@@ -410,6 +431,8 @@ module mlw_admission
   count_t pushout_reserve;
   logic dequeue_given;
   logic pushout_given;
+  held_t entries_unused_old;
+  held_t entries_unused_new;
   held_t entries_write_delta;
   held_t held_entries_next;
 
@@ -429,9 +452,9 @@ module mlw_admission
       (dequeue_consumed < {1'b0, dequeue_reserve});
   assign pushout_given = queue_admission_response_valid && queue_admission_response_done &&
       (pushout_consumed < {1'b0, pushout_reserve});
-  assign entries_write_delta = write_valid_d1_q ?
-      unused_reserve(write_value_d1_q, write_consumed) -
-      unused_reserve(write_old_d1_q, write_consumed) : '0;
+  assign entries_unused_old = unused_reserve(write_old_d1_q, write_consumed);
+  assign entries_unused_new = unused_reserve(write_value_d1_q, write_consumed);
+  assign entries_write_delta = write_valid_d1_q ? entries_unused_new - entries_unused_old : '0;
 
   assign held_entries_next = held_entries_q + entries_write_delta + held_t'(dequeue_given) +
       held_t'(pushout_given) + held_t'(entries_given_d1_q) - held_t'(entries_taken_d1_q);
@@ -530,13 +553,17 @@ module mlw_admission
   assign shortfall_add = (tail_write_d1_q && HELD_W'(write_owed_d1_q) > write_unused_d1) ?
       HELD_W'(write_owed_d1_q) - write_unused_d1 : '0;
   assign shortfall_now = add_saturated(shortfall_q, shortfall_add);
-  assign tail_need = add_saturated(shortfall_now, HELD_W'(MAX_FRAME_CELLS) + HELD_W'(shared_rest_q));
+  assign tail_need = add_saturated(
+      shortfall_now, HELD_W'(shared_rest_q) + HELD_W'(MAX_FRAME_CELLS)
+  );
   assign tail_room = HELD_W'(shared_free) >= tail_need;
 
-  // A raise at a full buffer can leave free below held. No frame is exempt until free covers
-  // held again, because its room would not be backed by free cells.
-  assign reserves_backed = {1'b0, HELD_W'(buffer_free_cells)} >=
-      {1'b0, held_cells_q} + {1'b0, shortfall_now};
+  // A frame is exempt only while free covers a maximum frame and what every frame in flight may
+  // still take. Reserve alone is not enough after a raise at a full buffer, where free can fall
+  // below held and exempt frames on different queues would compete for the same free cells.
+  assign reserves_backed = {1'b0, HELD_W'(buffer_free_cells)} >= {1'b0, add_saturated(
+      tail_need, HELD_W'(owed_total_q)
+  )};
 
   // WRITE OR DROP
   always_comb begin
@@ -715,12 +742,21 @@ module mlw_admission
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_total_q <= '0;
+    end else if (owed_leaving || owed_entering) begin
+      owed_total_q <= owed_total_q - (owed_leaving ? owed_t'(rest_before) : '0) +
+          (owed_entering ? owed_t'(rest_after) : '0);
+    end
+  end
+
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_owed
     logic owed_before;
     logic owed_after;
 
     assign owed_before = owed_leaving && (slot_frame.charge_queue == queue_index_t'(queue));
-    assign owed_after = owed_entering && (frame_charge_queue == queue_index_t'(queue));
+    assign owed_after  = owed_entering && (frame_charge_queue == queue_index_t'(queue));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -760,8 +796,7 @@ module mlw_admission
       shortfall_q <= '0;
     end else begin
       guard_q <= guard_next;
-      raise_q <= (guard_next == '0) ? '0 :
-          add_saturated(raise_q, tail_write ? raise_add : '0);
+      raise_q <= (guard_next == '0) ? '0 : add_saturated(raise_q, tail_write ? raise_add : '0);
       shortfall_q <= (guard_next == '0) ? '0 : shortfall_now;
     end
   end
@@ -822,6 +857,29 @@ module mlw_admission
     end
   end
 
+  // ENTRY DEMAND
+  // The engine compares shared entries with the burst headroom only for a frame period after a
+  // first cell had a copy refused for want of an entry. Otherwise the entries it sees are raised
+  // by the difference, so a large RESERVE that also leaves few shared entries does not start
+  // pushouts that the cell pool does not need.
+  logic   entry_refused;
+  count_t trigger_entries;
+
+  assign entry_refused = ingress_admission_valid_s1 && ingress_admission_fire_s1 &&
+      slot_cell.first && !slot_cell.error && ((candidate & ~accepted) != '0);
+  assign trigger_entries = shared_entries + ((demand_q != '0) ? '0 :
+      count_t'(HEADROOM_ENTRIES_RISE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demand_q <= '0;
+    end else if (entry_refused) begin
+      demand_q <= DEMAND_W'(MIN_FRAME_CYCLES);
+    end else if (demand_q != '0) begin
+      demand_q <= demand_q - 1'b1;
+    end
+  end
+
   // PUSHOUT
   queue_index_t pushout_queue;
   count_t promised_cells;
@@ -836,7 +894,7 @@ module mlw_admission
       .rst_n            (rst_n),
       .pushout_enable   (csr_pushout_enable),
       .shared_free_cells(shared_free),
-      .shared_entries   (shared_entries),
+      .shared_entries   (trigger_entries),
       .max_queue        (max_queue),
       .max_key_positive (max_key_positive),
       .queue_head       (queue_head),

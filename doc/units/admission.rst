@@ -69,9 +69,11 @@ the free entries and, when it is outside its entry reserve, its rank among the o
 below the shared entries. The frame is within reserve when every accepted queue has
 ``used < reserve``, and its charge queue is the lowest accepted queue.
 
-A first cell within reserve is exempt when its charge queue has
-``used + reserved_rest + 32 <= reserve`` and free is at least ``held_cells`` plus the shortfall. The exempt flag is decided in both modes and kept for the
-whole frame, so the running totals do not depend on when the pushout enable changes.
+A first cell within reserve is exempt when its charge queue has ``used + reserved_rest + 32 <=
+reserve`` and free is at least ``32 + owed_total + shared_rest + shortfall``, where ``owed_total``
+is a running total of ``reserved_rest`` over the queues. The exempt flag is decided in both modes
+and kept for the whole frame, so the running totals do not depend on when the pushout enable
+changes.
 
 The first cell is then decided as follows:
 
@@ -162,10 +164,13 @@ register them after the cycle's events together with the new value, and the shor
 the next cycle. The first cell decided in that cycle sees ``shortfall_q`` plus this addition.
 
 A raise at a full buffer can leave free below ``held_cells``. The reserves are then not backed by
-free cells, and an exempt frame admitted on the new room could take the cells that the frames in
-flight need. So a frame is exempt only while free covers ``held_cells`` plus the shortfall. Without
-RESERVE writes this always holds, because free starts at or above held and only a charged cell,
-which lowers both, or a cell taken from shared free can lower it.
+free cells, and exempt frames on different queues could compete for the same free cells. So a frame
+is exempt only while free covers a maximum frame, the rests of all frames in flight and the
+shortfall. Every written cell lowers free and some frame's remaining need by one each, so the cover
+holds for the frames in flight until they end. Without RESERVE writes it follows from the room test
+and ``free >= held + shared_rest``, so it changes nothing there. We first tested ``free >= held``
+instead, but that refuses an in-reserve protected-class frame whenever a raise on another queue
+leaves held above free, although its own reserve is untouched.
 
 The raise and shortfall saturate at all ones, which a long series of writes while one frame stays
 in flight could otherwise wrap.
@@ -187,20 +192,33 @@ from the cycle of the request. With a release latency of about four cycles and a
 four, H = 32 has a margin of about 20 cells. The small build uses ``min(32, NUM_CELLS / 4)``, 8
 cells, because 32 would be its whole buffer and no frame outside a reserve could ever be admitted.
 
-H_e covers the entries that first cells take before the pushouts they start give entries back.
-Under broadcast overload the ingress ports end their frames at about the same rate, so a burst of
-up to NUM_PORTS first cells reaches the write slot in NUM_PORTS consecutive cycles, and each takes up
-to NUM_PORTS entries. A shortage seen in cycle x gives a removal at the end of x+1 and a free entry
-counted from x+2. Pushouts then give back one entry per cycle, NUM_PORTS - 2 entries over the burst.
-A copy outside its entry reserve is refused once the shared entries are used up, so for a whole
-burst to be accepted we need:
+H_e covers two needs. The first is the entries promised before a pushout's entry is back in
+``queue_free_entries``. A shortage seen in cycle x gives a removal at the end of x+1 and a free entry
+counted from x+2, and the first cells of cycles x and x+1 can promise up to NUM_PORTS entries each,
+which needs 2 x NUM_PORTS.
 
-``H_e >= NUM_PORTS x NUM_PORTS - (NUM_PORTS - 2)``
+The second is use case 4. At line rate a port ends a 64-byte frame every 43 cycles (84 bytes on the
+wire at 1 Gb/s are 672 ns), and under broadcast overload the ports can end their frames together, so
+up to NUM_PORTS first cells reach the slot in consecutive cycles and each asks for NUM_PORTS entries.
+Between bursts the pushouts stop once shared entries are above H_e, so a burst finds about H_e
+shared entries, and the pushouts it starts give back NUM_PORTS - 2 more while it lasts. A copy
+outside its entry reserve is refused once the shared entries are used up. To append one copy per
+cycle, the copies accepted in one burst must last until the next:
 
-We round this up to NUM_PORTS x NUM_PORTS (256, 64 and 16 entries). With the earlier
-H_e = 2 x NUM_PORTS only two frames of a V8 burst of eight broadcast frames found entries, and V8
-reached 0.58 appends per cycle under broadcast overload. The per-copy ranking is still what keeps
-the entry pool from going negative.
+``H_e + NUM_PORTS - 2 >= 43``
+
+The burst term matters only while broadcast copies are refused for want of entries. A RESERVE
+value holds cells and entries alike, so a large reserve that leaves few shared cells also leaves
+few shared entries. With a fixed H_e of 37, 64 or 256 the entry trigger then started pushouts that
+only the cell trigger should have started (``v8_same_cycle_removal`` failed with 37 and 64, and
+``v16_same_cycle_removal`` with 256). H_e is therefore 2 x NUM_PORTS, and it rises to
+45 - NUM_PORTS for 43 cycles after a first cell had a copy refused for lack of an entry. Both are
+capped at NUM_CELLS / 4 as H is, which gives 32 entries in V16 (the burst term is smaller there),
+16 or 37 in V8, and 8 in the small build. The pushout engine keeps one headroom parameter, the
+larger value, and outside that window we add the difference to the shared entries it sees. With the
+earlier fixed H_e = 2 x NUM_PORTS the bound allows V8 about 22 copies per burst against 43, and V8
+reached 0.58 appends per cycle. The per-copy ranking is still what keeps the entry pool from going
+negative.
 
 ========================================== ======================== ==========================
 figure                                     result                   measured by
@@ -255,10 +273,13 @@ moves the NUM_QUEUES-to-1 multiplexers in front of the key arithmetic, so six mu
 13 to 34 bits, about 6 x 21 x 127 more two-input multiplexer bits, against the 128 subtract,
 compare and select units saved. Keys in flops take 1,664 flops, and their update still needs the
 key arithmetic for every queue that an append, removal, head refresh or RESERVE write touches, which
-is again a multiplexer per event. Both estimates are larger than the 128 key units, and the key
-path (a subtract and a compare before the multiplexer and the tracker's compares) is short against
-the 15.6 ns clock. These are gate estimates, and no synthesis run has compared the three. V8's tree
-needs every key in any case.
+is again a multiplexer per event. Both estimates are larger than the 128 key units. These are gate
+estimates, and no synthesis run has compared the three. V8's tree needs every key in any case.
+
+The key path is a subtract and a compare in front of the tracker's multiplexers and compares. When
+the queue manager shows a refreshed head straight from the entry RAM, the key of a queue popped in
+the previous cycle starts from the RAM read data, which makes this path longer. It has not been
+timed.
 
 Maximum tree (V8)
 -----------------
@@ -271,8 +292,9 @@ Checker
 -------
 
 ``mlw_admission_checker`` is bound into every instance. It checks exactly one of write and drop
-while the slot is valid and neither otherwise, drop on error cells, both running totals against
-the full sums (cells in the same cycle, entries one cycle late), both status registers against
+while the slot is valid and neither otherwise, drop on error cells, the three running totals
+against the full sums (held cells and ``owed_total`` in the same cycle, held entries one cycle
+late), both status registers against
 the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
 first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above

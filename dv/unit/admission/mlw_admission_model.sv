@@ -8,7 +8,14 @@ class mlw_admission_model #(
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam int PROTECTED = NUM_CLASSES - 1;
   localparam int HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
-  localparam int HEADROOM_ENTRIES = NUM_PORTS * NUM_PORTS;
+  localparam int BURST_ENTRIES = 43 - NUM_PORTS + 2;
+  localparam int HEADROOM_ENTRIES_FULL = (BURST_ENTRIES > 2 * NUM_PORTS) ? BURST_ENTRIES :
+      2 * NUM_PORTS;
+  localparam int HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ? NUM_CELLS / 4 :
+      HEADROOM_ENTRIES_FULL;
+  localparam int HEADROOM_ENTRIES_BASE = (NUM_CELLS / 4 < 2 * NUM_PORTS) ? NUM_CELLS / 4 :
+      2 * NUM_PORTS;
+  localparam int DEMAND_CYCLES = 43;
   localparam int FRAME_CELLS = 32;
   localparam int FIFO_DEPTH = 16;
   localparam int PROMISE_DEPTH = 16;
@@ -92,6 +99,7 @@ class mlw_admission_model #(
   int raise;
   int shortfall;
   int shortfall_pending;
+  int demand;
   bit request_valid;
   int request_queue;
   bit awaiting;
@@ -195,6 +203,7 @@ class mlw_admission_model #(
     raise = 0;
     shortfall = 0;
     shortfall_pending = 0;
+    demand = 0;
     request_valid = 0;
     request_queue = 0;
     awaiting = 0;
@@ -228,7 +237,9 @@ class mlw_admission_model #(
 
   function int held_cells_sum();
     int total = 0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) total += positive(reserve[queue] - used[queue]);
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      total += positive(reserve[queue] - used[queue]);
+    end
     return total;
   endfunction
 
@@ -320,7 +331,8 @@ class mlw_admission_model #(
     view = promised + (issue ? estimate : 0);
     want = pushout_enable && key[expect_max_queue] > 0 &&
         (shared_free + view <= HEADROOM_CELLS ||
-         shared_entries + (issue ? 1 : 0) <= HEADROOM_ENTRIES) &&
+         shared_entries + (issue ? 1 : 0) <=
+         (demand > 0 ? HEADROOM_ENTRIES : HEADROOM_ENTRIES_BASE)) &&
         promises.size() + 2 <= PROMISE_DEPTH;
   endfunction
 
@@ -409,8 +421,14 @@ class mlw_admission_model #(
       end
     end
 
-    exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS &&
-        free_cells >= held_cells_now + shortfall_now;
+    begin
+      int claimed = FRAME_CELLS + shortfall_now;
+      for (int other = 0; other < NUM_PORTS; other++) begin
+        if (frame_active[other]) claimed += rest_of(other);
+      end
+      exempt_first = in_reserve_first && room_of(charge_first) >= FRAME_CELLS &&
+          free_cells >= claimed;
+    end
 
     expect_write = 0;
     charge_now   = 0;
@@ -498,6 +516,13 @@ class mlw_admission_model #(
     int raise_add = 0;
     bit in_flight[NUM_PORTS];
 
+    // a copy refused for want of an entry raises the entry headroom for a frame period
+    if (slot_valid && fire && !slot_error && slot_first && cycle_refused_entries > 0) begin
+      demand = DEMAND_CYCLES;
+    end else if (demand > 0) begin
+      demand--;
+    end
+
     // coverage of the cycle
     if (slot_valid && fire && !slot_error) begin
       if (slot_first) begin
@@ -537,8 +562,8 @@ class mlw_admission_model #(
       int queue = reserve_write_queue;
       int used_mid = used[queue] - ((free_valid && free_charge_target == queue) ?
           free_charge_cells : 0);
-      raise_add = positive(positive(reserve_write_value - used_mid) -
-          positive(reserve[queue] - used_mid));
+      raise_add =
+          positive(positive(reserve_write_value - used_mid) - positive(reserve[queue] - used_mid));
     end
 
     // slot
