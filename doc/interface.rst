@@ -287,9 +287,9 @@ V16 keeps Max as the quasi-longest queue. Each append to q and each removal from
 with key[Max]. A removal from Max itself compares against a runner-up kept by a scan, which visits
 one queue per cycle. Max is a queue of the largest key within NUM_QUEUES cycles of the last change
 to any length, head or reserve. The engine decides each pushout from the Max and key of the
-previous cycle and the pushout enable of the current cycle. In the cycles after a removal in which
-the new head of a queue is still being read, the head counts as a maximum frame in its key. V8 takes Max from a two-stage pipelined maximum over all 64 keys,
-which lags the keys by two cycles.
+previous cycle and the pushout enable of the current cycle. A queue that holds a copy always shows
+its head, including in the cycle after a removal, so its key is exact in every cycle. V8 takes Max
+from a two-stage pipelined maximum over all 64 keys, which lags the keys by two cycles.
 
 Multicast
 ~~~~~~~~~
@@ -333,7 +333,7 @@ Where requests meet
    * - Several egress ports asking for a dequeue
      - Round robin, protected-class requests first. The order is free.
    * - Several egress ports asking for a cell read
-     - Round robin in three levels: refills of a started frame that has fallen close to its line-rate pace, then the first two cells of a frame, then the rest. The order is free.
+     - Round robin in four levels: refills of a started frame that has fallen close to its line-rate pace, then the first two cells of a protected-class frame, then the first two cells of any other frame, then the rest. The order is free.
 
 APB
 ---

@@ -126,10 +126,11 @@ the removed copy's description.
 Queue state
 ~~~~~~~~~~~
 
-``queue_frames``, ``queue_length`` and ``queue_head`` are registered and show every update of the
-previous clock edge. ``queue_head_valid[q]`` is low while a queue is empty and may be low for one
-cycle after a removal while the successor is read from the entry RAM. Readers treat a queue whose
-head is not valid as not eligible in that cycle. ``queue_free_entries`` counts entries that are
+``queue_frames`` and ``queue_length`` are registered and show every update of the previous clock
+edge. ``queue_head_valid[q]`` is high exactly when queue q holds a copy. ``queue_head`` is registered
+except in the cycle after a removal, when the queue manager passes the successor straight from the
+entry RAM read data while its head flops load it. That path starts at a RAM output and is listed
+among the timing risks. ``queue_free_entries`` counts entries that are
 neither in a queue nor allocated.
 
 Cell reads
