@@ -37,6 +37,7 @@ module mlw_admission_env
   logic replicator_admission_release_protected;
   logic queue_admission_free_valid;
   frame_record_t queue_admission_free_record;
+  logic queue_admission_free_pushout;
   logic queue_admission_pushout_ready;
   logic admission_queue_pushout_valid;
   queue_id_t admission_queue_pushout_queue;
@@ -88,6 +89,7 @@ module mlw_admission_env
       .replicator_admission_release_valid    (replicator_admission_release_valid),
       .replicator_admission_release_protected(replicator_admission_release_protected),
       .queue_admission_free_valid            (queue_admission_free_valid),
+      .queue_admission_free_pushout          (queue_admission_free_pushout),
       .queue_admission_free_record           (queue_admission_free_record),
       .queue_egress_response_valid           (queue_egress_response_valid),
       .queue_egress_response_done            (queue_egress_response_done),
@@ -174,6 +176,7 @@ module mlw_admission_env
   typedef struct {
     int due;
     int id;
+    bit pushout;
   } release_t;
 
   model_t model;
@@ -488,13 +491,13 @@ module mlw_admission_env
     model.reset();
   endfunction
 
-  function automatic void release_copy(int id);
+  function automatic void release_copy(int id, bit by_pushout);
     frame_table[id].released++;
     if (frame_table[id].released == frame_table[id].planned) begin
       int due = cycle + $urandom_range(4, 2);
       if (due < last_release_due) due = last_release_due;
       last_release_due = due;
-      release_pipe.push_back('{due: due, id: id});
+      release_pipe.push_back('{due: due, id: id, pushout: by_pushout});
     end
   endfunction
 
@@ -580,6 +583,7 @@ module mlw_admission_env
     // free records
     free_now = release_pipe.size() > 0 && release_pipe[0].due <= cycle;
     queue_admission_free_valid = free_now;
+    queue_admission_free_pushout = free_now && release_pipe[0].pushout;
     queue_admission_free_record = '0;
     if (free_now) begin
       frame_entry_t entry;
@@ -682,6 +686,7 @@ module mlw_admission_env
       model.head_valid[queue] = queue_head_valid[queue];
       model.head_cells[queue] = queue_list[queue].size() > 0 ? queue_list[queue][0].cells : 0;
       model.head_multicast[queue] = queue_list[queue].size() > 0 && queue_list[queue][0].multicast;
+      model.head_frame[queue] = queue_list[queue].size() > 0 ? queue_list[queue][0].id : -1;
       model.reserve[queue] = reserve[queue];
     end
     model.append_valid = append_now;
@@ -690,6 +695,7 @@ module mlw_admission_env
     model.replicator_release_valid = release_now;
     model.replicator_release_protected = release_now && release_protected_now;
     model.free_valid = free_now;
+    model.free_pushout = free_now && release_pipe[0].pushout;
     if (free_now) begin
       model.free_record_cells   = frame_table[free_id_now].cells;
       model.free_record_planned = frame_table[free_id_now].planned;
@@ -838,7 +844,7 @@ module mlw_admission_env
       queue_cells[dequeue_queue] -= gone.cells;
       entries_in_queues--;
       head_stall[dequeue_queue] = chance(head_stall_percent);
-      release_copy(gone.id);
+      release_copy(gone.id, 1'b0);
     end
     response_next = pushout_now;
     response_next_done = pushout_done_now;
@@ -849,7 +855,7 @@ module mlw_admission_env
       queue_cells[queue] -= response_next_copy.cells;
       entries_in_queues--;
       head_stall[queue] = chance(head_stall_percent);
-      release_copy(response_next_copy.id);
+      release_copy(response_next_copy.id, 1'b1);
     end
     if (append_now) begin
       queue_list[append_queue_now].push_back(append_copy);

@@ -37,6 +37,12 @@ class mlw_admission_model #(
   int length[NUM_QUEUES];
   int head_cells[NUM_QUEUES];
   bit head_multicast[NUM_QUEUES];
+  int head_frame[NUM_QUEUES];
+  int recent_frames[$];
+  int hold_cells;
+  int hold_left;
+  bit likely_last;
+  int hold_view;
   bit head_valid[NUM_QUEUES];
   bit append_valid;
   int append_queue;
@@ -44,6 +50,7 @@ class mlw_admission_model #(
   bit replicator_release_valid;
   bit replicator_release_protected;
   bit free_valid;
+  bit free_pushout;
   int free_record_cells;
   int free_record_planned;
   int free_charge_target;
@@ -210,6 +217,9 @@ class mlw_admission_model #(
     awaiting_estimate = 0;
     promised = 0;
     promises.delete();
+    recent_frames.delete();
+    hold_cells = 0;
+    hold_left = 0;
     max_queue = 0;
     runner_queue = 0;
     scan_queue = 0;
@@ -328,7 +338,10 @@ class mlw_admission_model #(
     if (!head_valid[request_queue]) estimate = FRAME_CELLS;
     else if (head_multicast[request_queue]) estimate = 0;
     else estimate = head_cells[request_queue];
-    view = promised + (issue ? estimate : 0);
+    likely_last = issue && head_valid[request_queue] && head_multicast[request_queue] &&
+        (head_frame[request_queue] inside {recent_frames});
+    hold_view = (hold_left > 0 ? hold_cells : 0) + (likely_last ? head_cells[request_queue] : 0);
+    view = promised + hold_view + (issue ? estimate : 0);
     want = pushout_enable && key[expect_max_queue] > 0 &&
         (shared_free + view <= HEADROOM_CELLS ||
          shared_entries + (issue ? 1 : 0) <=
@@ -648,10 +661,7 @@ class mlw_admission_model #(
     begin
       int change = 0;
       bit unicast_done = response_valid && response_done && !response_multicast;
-      bit free_unicast = free_valid && free_record_planned == 1;
-      bit bypass = unicast_done && free_unicast && promises.size() == 0 &&
-          free_record_cells == response_cells;
-      bit pop = free_unicast && promises.size() > 0 && promises[0] == free_record_cells;
+      bit pop = free_valid && free_pushout && free_record_planned == 1 && promises.size() > 0;
       if (issue) begin
         change += estimate;
         count_issued++;
@@ -664,14 +674,23 @@ class mlw_admission_model #(
         void'(promises.pop_front());
         count_retired++;
       end
-      if (unicast_done && !bypass) begin
+      if (unicast_done) begin
         change += response_cells;
         promises.push_back(response_cells);
       end
-      if (bypass) count_retired++;
       promised += change;
       awaiting = issue;
       if (issue) awaiting_estimate = estimate;
+      if (issue && head_valid[request_queue] && head_multicast[request_queue]) begin
+        recent_frames.push_back(head_frame[request_queue]);
+        if (recent_frames.size() > 4) void'(recent_frames.pop_front());
+      end
+      if (likely_last) begin
+        hold_cells = hold_view;
+        hold_left  = 3;
+      end else if (hold_left > 0) begin
+        hold_left--;
+      end
     end
     request_valid = want;
     request_queue = expect_max_queue;
