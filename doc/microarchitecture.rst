@@ -172,8 +172,9 @@ Headroom
 The cell headroom H must cover the cells that can be written between a pushout decision and the
 cycle in which its promise is counted, about ten cycles in this pipeline, as the admission engine's
 notes derive. We keep H at 32 cells, one maximum frame, or NUM_CELLS / 4 where that is smaller. The
-entry headroom H_e is NUM_PORTS x NUM_PORTS, as the admission engine's notes derive from the
-broadcast bursts of every port.
+entry headroom H_e is 2 x NUM_PORTS, raised to 45 - NUM_PORTS for one frame period after a copy is
+refused for want of an entry, so broadcast bursts on every port find room. The admission engine's
+notes derive both values.
 
 Size
 ~~~~
