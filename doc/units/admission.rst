@@ -241,15 +241,23 @@ the next cycle. A request decided on a queue that an earlier pushout has just em
 ineligible is cancelled by the queue manager, which re-checks every request.
 
 A request accepted in cycle t promises the head cells of its queue when the head is valid and
-unicast, nothing for a multicast head, and 32 cells when the head is being refreshed. The response
+unicast, nothing for a multicast head, and 32 cells when the queue shows no valid head (it was just
+emptied, and the request will be cancelled). The response
 in t+1 replaces that estimate with the real cells of a done unicast copy, or withdraws it. A done
 unicast promise waits in a 16-entry FIFO until its free record arrives, and no request is issued
 while fewer than two FIFO places are free.
 
-The free record carries no frame id, so a record retires the oldest promise when it is unicast and
-has the same size. Pushout releases leave the release pipeline in order, so a promise never outlives
-its own record. An egress release of the same size can retire a promise early, which lets one extra
-pushout through. Carrying a pushout flag on the free record would make this exact.
+A free record that a pushout release completed carries ``queue_admission_free_pushout``. The
+engine retires its oldest promise only on such a record for a unicast frame. Pushout releases leave
+the release pipeline in order, so that record is always the promise's own, and an egress release
+never retires a promise. The queue manager's checker asserts that a marked unicast free belongs to
+the oldest done unicast pushout not yet freed.
+
+A multicast copy promises no cells, and a frame freed by its last pushout reaches shared free about
+four cycles later. To avoid pushing out further copies in that gap, the engine remembers the frames
+of its last four multicast pushouts. A request on a copy of one of those frames counts the frame's
+cells against the cell trigger for three cycles. The three cycles are the measured time from the
+pushout to the free, so they depend on the latency of the queue manager and the cell buffer.
 
 Max tracking (V16)
 ------------------
