@@ -91,7 +91,11 @@ Reference model
 The model follows the admission rules of the specification frame by frame, with the headroom H of
 32 cells (8 in the small build) and H_e of 2 x NUM_PORTS entries. Copies of a frame are ranked by
 destination port for entries, and under tail drop a frame within reserve is exempt from the
-shared-free check only on its charge queue's room. It keeps ``free``,
+shared-free check only on its charge queue's room. The model does not yet follow three later rules
+of the specification: the raise of H_e for a frame period after an entry refusal, the raise and
+shortfall of RESERVE writes in tail-drop mode, and the free-cell condition on exemption. Decisions
+that these rules change fall inside the model's margins in the tests that pass, and the admission
+checker and unit tests check the rules themselves. It keeps ``free``,
 ``len``, ``frames``, ``pending``, ``pending frames``, ``used``, held cells and entries, keys, the
 copy mask, the charge queue and the within-reserve state of every frame, and it charges cells to the
 reserve cell by cell. Cells of a copy are released as the egress port reads them, and the cells of
