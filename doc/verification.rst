@@ -205,12 +205,23 @@ apb_registers           Reset value of every register, PSLVERR and zero data for
                         cycle after a RESERVE write
 random (small build)    30,000 cycles of random unicast, 64 to 512 bytes, 60% load, extra backpressure on
                         odd ports. Loss is expected and is checked against the counters and the model
+full_buffer_reads       RESERVE[0] set to the whole buffer, then 30,000 cycles in which every port sends
+(small build)           64 to 256-byte frames of class 0 to port 0 at line rate, into a plain sink ready
+                        half the cycles. Loss is expected and is checked as in ``random``, and at least
+                        one copy must be dropped
 ======================= ====================================================================================
 
-The V16 and V8 lists run the first seven tests, and the small list runs ``random`` and
-``apb_registers``. A test's name in the list is the build followed by the test (for example
+The V16 and V8 lists run the first seven tests, and the small list runs ``random``,
+``apb_registers`` and ``full_buffer_reads``. A test's name in the list is the build followed by the test (for example
 ``v16_uc1_line_rate``), and every figure line names the make target that runs it. ``+APB_TRACE``
 prints every APB cycle.
+
+In ordinary traffic pushout keeps H shared cells free and the allocator spreads the free cells over
+the banks, so a write never finds the read bank and exactly one other bank with a free cell. We
+reach that case with ``full_buffer_reads``. Because queue 0 is never above its reserve, no pushout
+starts and the buffer runs down to its last few free cells while port 0 keeps reading. The cover
+point ``cover_write_avoids_read_bank`` was hit 15 times by this test at seed 23 (``make coverage``,
+small folder).
 
 Figures
 -------

@@ -725,6 +725,40 @@ module mlw_tb_harness
     pass();
   endtask
 
+  // FULL BUFFER WITH READS
+  task automatic test_full_buffer_reads(input int cycles);
+    longint start;
+    watchdog_limit = longint'(cycles) + 100_000;
+
+    // Queue 0 may take the whole buffer, so pushout never starts and free falls to zero.
+    u_ports.expect_write(REG_RESERVE, NUM_CELLS, 1'b0, "RESERVE[0]");
+
+    // Every source sends short frames to queue 0
+    foreach (traffic.permutation[p]) traffic.permutation[p] = 0;
+    traffic.dest_mode = DEST_PERMUTATION;
+    traffic.lowest_class = 0;
+    traffic.highest_class = 0;
+    traffic.min_length = 64;
+    traffic.max_length = 256;
+    setup.sink_mode[0] = SINK_PLAIN;
+    setup.plain_ready_percent = 50;
+
+    start = cycle;
+    start_traffic();
+    repeat (cycles) @(posedge clk);
+    stop_and_drain();
+    check_statistics();
+    check_model(1'b0);
+    if (scoreboard.missing_total() == 0) fail("no copy was dropped, so the buffer never filled");
+    figure("copies dropped at full", $sformatf(
+           "%0d of %0d",
+           scoreboard.missing_total(),
+           longint'(scoreboard.missing_total()) + scoreboard.frames_out
+           ));
+    report_traffic(cycle - start);
+    pass();
+  endtask
+
   // TEST SELECTION
   initial begin
     int cycles;
@@ -763,6 +797,7 @@ module mlw_tb_harness
       "reset_traffic": test_reset_traffic((cycles != 0) ? cycles : 8_000);
       "apb_registers": test_registers();
       "random": test_small_random((cycles != 0) ? cycles : 30_000);
+      "full_buffer_reads": test_full_buffer_reads((cycles != 0) ? cycles : 30_000);
       default: fail($sformatf("no test named %s", test));
     endcase
   end
