@@ -578,32 +578,26 @@ target that runs the test.
 Results
 ~~~~~~~
 
-Measured from the lists' seeds with the bound checkers left out of the build. With them in, the
-admission checker's ``a_response_follows_request`` stops v16_uc4_broadcast_rate,
-v16_uc4_mixed_rate, v16_broadcast_protected, v16_broadcast_overload, v8_uc4_broadcast_rate and
-v8_broadcast_protected within a few cycles of their first pushout, and the other tests end as
-below.
+Measured from the lists' seeds by ``make test``, with every bound checker in the build.
 
 ============================ ==========================================================================
 test                         figures
 ============================ ==========================================================================
-v16_uc4_broadcast_rate       1.000 appends per cycle (64.0 million per second), 0.732 pushouts and
-                             0.267 copies sent per cycle, no cycle without an append
+v16_uc4_broadcast_rate       1.000 appends per cycle (64.0 million per second), 0.731 pushouts and
+                             0.269 copies sent per cycle, no cycle without an append
 v16_uc4_mixed_rate           1.000 appends per cycle, 0.730 pushouts and 0.269 copies sent per cycle
-v8_uc4_broadcast_rate        0.580 appends per cycle (37.2 million per second), 0.394 pushouts and
-                             0.186 copies sent per cycle, up to 19 cycles without an append.
-                             Fails the rate rule
+v8_uc4_broadcast_rate        1.000 appends per cycle (64.0 million per second), 0.814 pushouts and
+                             0.186 copies sent per cycle, no cycle without an append
 v16_pushout_while_sending    FREE_CELLS 576 with 3,488 cells in queue 0 while the frame was in
                              transit, 75 of its 256 beats still to leave after the churn
-v16_broadcast_protected      no protected-class copy lost, 36,575 other copies lost
-v8_broadcast_protected       no protected-class copy lost, 4,253 other copies lost
-v16_fanout2_overload         813 of 2,424 copies lost, five buffer turnovers
-v8_fanout2_overload          231 of 1,194 copies lost, 2.5 buffer turnovers
-v16_broadcast_overload       14,631 of 19,328 copies lost, five buffer turnovers
-v8_broadcast_overload        2,583 of 4,880 copies lost, 2.5 buffer turnovers
-v16_paused_two_copy          8 copies lost (4 frames, both copies each), exact pushout also 8
-v8_paused_two_copy           11 copies lost (5 frames whole and one copy of a sixth), exact pushout
-                             8. Fails the two-copy margin
+v16_broadcast_protected      no protected-class copy lost, 36,571 other copies lost
+v8_broadcast_protected       no protected-class copy lost, 4,242 other copies lost
+v16_fanout2_overload         854 of 2,424 copies lost, five buffer turnovers
+v8_fanout2_overload          254 of 1,194 copies lost, 2.5 buffer turnovers
+v16_broadcast_overload       14,670 of 19,328 copies lost, five buffer turnovers
+v8_broadcast_overload        2,593 of 4,880 copies lost, 2.5 buffer turnovers
+v16_paused_two_copy          9 copies lost (4 frames whole and one copy of a fifth), exact pushout 8
+v8_paused_two_copy           8 copies lost (4 frames, both copies each), exact pushout also 8
 v16_reset_multicast          2,158 copies in flight at the reset, every later copy delivered or
                              counted
 v8_reset_multicast           605 copies in flight at the reset, every later copy delivered
