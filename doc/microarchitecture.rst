@@ -179,26 +179,28 @@ notes derive both values.
 Size
 ~~~~
 
-The table gives each unit's size before layout. The V16 column counts generic Yosys gates before
-technology mapping (``make synth-gates``), because the mapped V16 run did not finish. The V8 and
-small columns are SG13G2 cells after hierarchical synthesis with the area script (``make synth``).
-Both were measured on the admission engine as it was before its per-queue sums were made
-incremental, so its rows overstate the present unit.
+The table gives each unit's size before layout. The first column counts generic Yosys gates before
+technology mapping, on the present RTL (``make synth-gates``). The V8 column gives SG13G2 cells after
+hierarchical synthesis with the area script (``make synth``), measured on the admission engine as it
+was before its held sums and reserve terms were made incremental, so its admission row overstates
+the present unit. That change took the V16 admission engine from 211,960 to 149,592 generic gates.
 
-=============== ================== ========================== ==========================
-unit            V16 gates / flops  V8 cells / flops / buffers small cells / flops
-=============== ================== ========================== ==========================
-admission       211,960 / 6,572    204,527 / 3,384 / 75,833   20,571 / 678
-queue manager   104,992 / 14,993   150,833 / 9,743 / 69,414   35,951 / 5,251
-registers       81,167 / 14,539    74,322 / 7,449 / 12,426    16,222 / 1,565
-egress          77,432 / 21,630    77,003 / 10,842 / 5,517    28,837 / 4,886
-ingress         56,992 / 18,870    45,693 / 9,453 / 4,106     23,190 / 4,744
-cell buffer     6,136 / 444        8,083 / 444 / 623          105,929 / 19,437
-replicator      3,781 / 1,699      8,805 / 1,682 / 786        8,726 / 1,672
-whole block     542,462 / 78,749   569,269 / 42,999 / 168,705 239,429 / 38,235
-=============== ================== ========================== ==========================
+=============== ================== ================== ==========================
+unit            V16 gates / flops  small gates / flops V8 cells / flops / buffers
+=============== ================== ================== ==========================
+admission       149,592 / 6,544    17,093 / 846       204,527 / 3,384 / 75,833
+queue manager   106,087 / 14,995   14,848 / 5,253     150,833 / 9,743 / 69,414
+registers       81,167 / 14,539    9,629 / 1,565      74,322 / 7,449 / 12,426
+egress          77,624 / 21,651    14,578 / 5,029     77,003 / 10,842 / 5,517
+ingress         56,992 / 18,870    13,912 / 4,744     45,693 / 9,453 / 4,106
+cell buffer     6,649 / 957        40,797 / 19,950    8,083 / 444 / 623
+replicator      3,781 / 1,699      3,521 / 1,672      8,805 / 1,682 / 786
+whole block     481,894 / 79,257   114,380 / 39,061   569,269 / 42,999 / 168,705
+=============== ================== ================== ==========================
 
-The V8 block also holds 78 SRAM macros, 25.21 mm2 in all. In the small build each data bank is
-exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes 18,432 of its flops.
-ABC's buffer pass builds chains rather than trees on wide fan-outs (about 60 large buffers on one
-class bit of the slot cell at V8), so the buffer counts overstate what layout will keep.
+The V16 and V8 blocks also hold 78 SRAM macros (25.21 mm2 in all at V8). In the small build each
+data bank is exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes most of its
+flops. ABC's buffer pass builds chains rather than trees on wide fan-outs (about 60 large buffers on
+one class bit of the slot cell at V8), so the buffer counts overstate what layout will keep. The
+largest single item outside the admission engine is the release pipeline's 4,096-bit zero-count
+vector with its decoders, about 40,000 cells at V8.
