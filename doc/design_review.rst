@@ -4,7 +4,9 @@ Mallow-TM design review
 The plan was read by reviewers who had no part in it and had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. A second reading of
 the plan and the requirements added six more cases, writing the specification found four, and
-building and testing the units found four more. Each
+building and testing the units found four more. The later changes to the read path, the queue heads,
+the free records and the admission engine were read the same way, by a reviewer who had only the
+requirements, the plan and the changed documents, and that reading found six more. Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -239,3 +241,72 @@ Integration
        transmission. At the ports that is a frame starting within 32 cycles of the last ingress
        beat.
      - v16_isolation, v8_isolation
+
+Review of the later changes
+---------------------------
+
+The reviewer also worked these cases through and found no fault in them: a lone port's nine cycles
+from tlast to first beat with the registered read data, an aligned turnover of 16 ports with
+two-cell frames, the late-refill margin for the five-cycle read path, the chain FIFO depth, an append
+to a queue emptied in the same cycle with the bypassed head, the order of marked frees, and held
+cells under a free, a RESERVE write and a charge on one queue in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 23
+     - Tail-drop mode, one exempt class-7 frame in flight on queue q with 31 cells owed. Software
+       writes RESERVE[q] = 10 ten times, three cycles apart. Each write adds a shortfall of 22, so
+       new frames must find 220 cells where 22 are owed, and every new frame is refused while the
+       writes go on.
+     - requirement missed
+     - None yet. The fix is a per-queue shortfall kept as an exact running total instead of a sum
+       over writes.
+     - Not covered; listed in the known issues
+   * - 24
+     - Tail-drop mode, free 560 and held 512. A RESERVE write on an idle queue raises held to 612.
+       Under the first RESERVE-write rule exemption needed free to cover held, so every in-reserve
+       class-7 frame was refused while other ports stayed paused.
+     - requirement missed
+     - Exemption needs free to cover 32 cells, the rest owed to exempt frames in flight, the rest of
+       the other frames in flight and the shortfall, kept as running totals.
+     - Unit tests reserve_raise and reserve_cut, the admission checker's total assertions
+   * - 25
+     - Sixteen ports turn over in one cycle with frames of three cells or more. Late refills of the
+       first ports take the read slot ahead of the second cells of the last ports, whose first
+       beats come 48 to 50 cycles after tlast against the 43 that the eight-beat sink covers.
+     - requirement at risk (line rate at the turnover)
+     - None yet. The fix is to start a frame's pace from a bound on the sink's free room.
+     - Not covered; listed in the known issues
+   * - 26
+     - A pushout empties the head of Max. In the next cycle the bypassed head comes from the entry
+       RAM (about 7.4 ns) and passes through the key, key[Max] and the write decision, about 16 ns
+       by the Liberty figures.
+     - timing risk
+     - None yet. The fix is to read the successor of Max's head one cycle ahead, so keys and
+       decisions start from flops.
+     - Not timed; listed in the known issues
+   * - 27
+     - The queue manager's notes said only a marked free retires a promise, while the admission notes
+       still let any unicast free of the same size retire it, so the two units were specified
+       differently and one extra pushout could pass.
+     - specification gap
+     - The admission notes now retire a promise only on a marked unicast free, and the queue
+       manager's checker asserts that the free belongs to the oldest done pushout.
+     - v16_release_during_pushout, v8_release_during_pushout, unit tests qm_small_mark and
+       qm_full_mark
+   * - 28
+     - The microarchitecture, the specification's meeting table and the egress and admission notes
+       still described a head that is not valid after a removal, three read-slot levels, data in
+       cycle N+1 and H_e of 2 x NUM_PORTS. The reference model still follows the older admission
+       rules.
+     - specification gap
+     - The documents were brought in line. The model's lag is listed in the known issues.
+     - v16_tail_drop_reserves and v8_tail_drop_reserves fail on the model's check
+
