@@ -272,8 +272,8 @@ module mlw_admission
 
   // QUEUE KEYS
   // key = len - reserve when the head frame can leave without taking the queue below its reserve.
-  // While the queue manager refreshes a head after a removal, the head is taken as a maximum frame,
-  // so a long queue keeps its key through back-to-back pushouts instead of dropping out of Max.
+  // A head that is not valid is taken as a maximum frame. The queue manager shows a valid head for
+  // every queue that holds a copy, also in the cycle after a removal.
   always_comb begin
     for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
       logic [COUNT_W:0] excess;
