@@ -179,28 +179,27 @@ notes derive both values.
 Size
 ~~~~
 
-The table gives each unit's size before layout. The first column counts generic Yosys gates before
-technology mapping, on the present RTL (``make synth-gates``). The V8 column gives SG13G2 cells after
-hierarchical synthesis with the area script (``make synth``), measured on the admission engine as it
-was before its held sums and reserve terms were made incremental, so its admission row overstates
-the present unit. That change took the V16 admission engine from 211,960 to 149,592 generic gates.
+The table gives each unit's size before layout, on the present RTL. The first two columns count
+generic Yosys gates before technology mapping (``make synth-gates``). The V8 column gives SG13G2
+cells after hierarchical synthesis with the area script (``make synth``). Making the held sums and
+reserve terms incremental took the V16 admission engine from 211,960 to 149,592 generic gates and
+the V8 one from 204,527 to 169,082 cells.
 
-=============== ================== ================== ==========================
+=============== ================== =================== ==========================
 unit            V16 gates / flops  small gates / flops V8 cells / flops / buffers
-=============== ================== ================== ==========================
-admission       149,592 / 6,544    17,093 / 846       204,527 / 3,384 / 75,833
-queue manager   106,087 / 14,995   14,848 / 5,253     150,833 / 9,743 / 69,414
-registers       81,167 / 14,539    9,629 / 1,565      74,322 / 7,449 / 12,426
-egress          77,624 / 21,651    14,578 / 5,029     77,003 / 10,842 / 5,517
-ingress         56,992 / 18,870    13,912 / 4,744     45,693 / 9,453 / 4,106
-cell buffer     6,649 / 957        40,797 / 19,950    8,083 / 444 / 623
-replicator      3,781 / 1,699      3,521 / 1,672      8,805 / 1,682 / 786
-whole block     481,894 / 79,257   114,380 / 39,061   569,269 / 42,999 / 168,705
-=============== ================== ================== ==========================
+=============== ================== =================== ==========================
+admission       149,592 / 6,544    17,093 / 846        169,082 / 3,480 / 81,745
+queue manager   106,087 / 14,995   14,848 / 5,253      150,135 / 9,745 / 70,735
+registers       81,167 / 14,539    9,629 / 1,565       74,444 / 7,449 / 12,512
+egress          77,624 / 21,651    14,578 / 5,029      76,929 / 10,854 / 5,541
+ingress         56,992 / 18,870    13,912 / 4,744      45,765 / 9,453 / 4,096
+cell buffer     6,649 / 957        40,797 / 19,950     9,672 / 957 / 696
+replicator      3,781 / 1,699      3,521 / 1,672       8,805 / 1,682 / 786
+whole block     481,894 / 79,257   114,380 / 39,061    534,835 / 43,622 / 176,111
+=============== ================== =================== ==========================
 
-The V16 and V8 blocks also hold 78 SRAM macros (25.21 mm2 in all at V8). In the small build each
+The V16 and V8 blocks also hold 78 SRAM macros (24.73 mm2 in all at V8). In the small build each
 data bank is exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes most of its
-flops. ABC's buffer pass builds chains rather than trees on wide fan-outs (about 60 large buffers on
-one class bit of the slot cell at V8), so the buffer counts overstate what layout will keep. The
-largest single item outside the admission engine is the release pipeline's 4,096-bit zero-count
-vector with its decoders, about 40,000 cells at V8.
+flops. ABC's buffer pass builds chains rather than trees on wide fan-outs, so the buffer counts
+overstate what layout will keep. The largest single item outside the admission engine is the
+release pipeline's 4,096-bit zero-count vector with its decoders, about 40,000 cells at V8.
