@@ -633,17 +633,17 @@ harness feeds them to the model cycle by cycle. Every read is checked exactly ag
 and every write is checked for PSLVERR and for the configuration outputs in the cycle that
 completes it and in the cycle after.
 
-=================================================================== ====================================
-nets inside ``mlw_tm``                                              use
-=================================================================== ===========================================
-``ingress_csr_frame``, ``egress_csr_frame``, ``ingress_csr_error_*`` port counter events
-``admission_csr_drop_valid``, ``_class``, ``_copies``               drop events
-``queue_admission_response_valid``, ``_done``, ``_queue``           pushout events
-``buffer_free_cells``, ``queue_free_entries``, ``admission_csr_*``  status registers
-``queue_length``                                                    watermarks
-``csr_pushout_enable``, ``csr_class_limit``, ``csr_quantum``,       configuration outputs after a write
+====================================================================== ===========================================
+nets inside ``mlw_tm``                                                 use
+====================================================================== ===========================================
+``ingress_csr_frame``, ``egress_csr_frame``, ``ingress_csr_error_*``   port counter events
+``admission_csr_drop_valid``, ``_class``, ``_copies``                  drop events
+``queue_admission_response_valid``, ``_done``, ``_queue``              pushout events
+``buffer_free_cells``, ``queue_free_entries``, ``admission_csr_*``     status registers
+``queue_length``                                                       watermarks
+``csr_pushout_enable``, ``csr_class_limit``, ``csr_quantum``,          configuration outputs after a write
 ``csr_reserve``
-=================================================================== ===========================================
+====================================================================== ===========================================
 
 The nets are checked against the ports as well. After the drain at the end of every test, the
 events seen on them since the last reset must equal what the port monitors counted (frames
@@ -730,7 +730,43 @@ The replicator tests send no errored frames, and the other frames are unicast in
 (20% in replicator_saturated). Every delivered copy is checked by the scoreboard as in the other
 harnesses. The list name is ``small_`` followed by the test (for example
 ``small_csr_saturation``).
-=======
+
+Results
+~~~~~~~
+
+``make test DIR=dv/tb/small_units`` runs the sixteen tests, and all of them pass. The figures come
+from the lists' seeds.
+
+============================ ======================================================================
+test                         figures
+============================ ======================================================================
+small_csr_statistics         80 drops and 209 pushouts counted, up to 5 counter events in one cycle
+small_csr_saturation         7 counters loaded at ``FFFFFFFD`` and taken past the top
+small_csr_header             64 registers of the header checked
+small_csr_errors_bounded     every word address read and every refused write checked, 8,728 drops
+small_replicator_basic       2,000 frames (470 protected), 4,498 appends
+small_replicator_mixed       3,071 frames (1,227 protected), 7,171 appends, 2,038 pushouts
+small_replicator_saturated   2,232 frames (594 protected), 4,120 appends, 4,348 drops counted
+small_replicator_protected   2,971 frames (1,493 protected), 6,962 appends, 58 protected appends
+                             between two copies of another frame
+small_replicator_sparse      1,000 frames (306 protected), 2,241 appends
+small_replicator_reset       1,232 frames after three resets, 2,750 appends
+============================ ======================================================================
+
+Findings:
+
+* csr_errors and csr_random stopped on the admission checker's ``a_tail_drop_no_cut`` under the
+  first exemption rule, because their random reserves add up to far more than the 32 cells. The
+  interface specification now makes exemption need free cells to cover the frames in flight, and
+  both pass.
+* The register cases now run on the small build only. The V16 and V8 register maps are still read
+  and written by v16_apb_registers and v8_apb_registers, but the header check and the exact checks
+  of reads under traffic run on the small build alone.
+* Events are driven through the ports, so the cases that the unit bench made by setting event
+  inputs directly now happen only as traffic makes them. A pushout that the queue manager answers
+  as not done was not forced, and an event in the same cycle as a clear is checked whenever it
+  occurs but is not arranged.
+
 Coverage
 --------
 
@@ -812,63 +848,20 @@ cover point                         event
 ``cover_error_keep``                an ingress frame with a bad tkeep
 =================================== ==========================================================================
 
-Results
-~~~~~~~
-
-``make test DIR=dv/tb/small_units`` runs the sixteen tests. Fourteen pass, and csr_errors and
-csr_random fail as listed below. The figures come from the lists' seeds.
-
-============================ ===============================================================
-test                         figures
-============================ ======================================================================
-small_csr_statistics         80 drops and 209 pushouts counted, up to 5 counter events in one cycle
-small_csr_saturation         7 counters loaded at ``FFFFFFFD`` and taken past the top
-small_csr_header             64 registers of the header checked
-small_csr_errors_bounded     every word address read and every refused write checked, 8,728 drops
-small_replicator_basic       2,000 frames (470 protected), 4,498 appends
-small_replicator_mixed       3,071 frames (1,227 protected), 7,171 appends, 2,038 pushouts
-small_replicator_saturated   2,232 frames (594 protected), 4,120 appends, 4,348 drops counted
-small_replicator_protected   2,971 frames (1,493 protected), 6,962 appends, 58 protected appends
-                             between two copies of another frame
-small_replicator_sparse      1,000 frames (306 protected), 2,241 appends
-small_replicator_reset       1,232 frames after three resets, 2,750 appends
-============================ ======================================================================
-
-Open findings:
-
-* csr_errors and csr_random stop on the admission checker's ``a_tail_drop_no_cut`` (cycles 586 and
-  1,536). Their random configuration sets tail-drop mode and reserves that add up to far more than
-  the 32 cells, so every frame is exempt and exempt frames on different queues run out of free
-  cells. The interface specification sets no limit on the sum of the reserves, so it does not say
-  whether this configuration may cut a frame. The bounded runs pass.
-* The register cases now run on the small build only. The V16 and V8 register maps are still read
-  and written by v16_apb_registers and v8_apb_registers, but the header check and the exact checks
-  of reads under traffic run on the small build alone.
-* Events are driven through the ports, so the cases that the unit bench made by setting event
-  inputs directly now happen only as traffic makes them. A pushout that the queue manager answers
-  as not done was not forced, and an event in the same cycle as a clear is checked whenever it
-  occurs but is not arranged.
-=======
-The figures below come from ``make coverage`` (``JOBS=3``) on the 8-core machine, over the 129
-tests that passed. The seven known failures wrote no data.
+The figures below come from ``make coverage`` as ``.ci/run`` calls it on the 8-core machine, over
+the 134 tests that passed. The two known failures wrote no data.
 
 ======================= ================================================= ========
 figure                  result                                            target
 ======================= ================================================= ========
-line points             381 of 381 (100.0%), and 99.2% before exclusions  90%
-branch points           480 of 480 (100.0%), and 99.8% before exclusions  90%
-cover points            13 of 14 hit                                      all
+line points             395 of 395 (100.0%), and 99.3% before exclusions  90%
+branch points           515 of 516 (99.8%), and 99.6% before exclusions   90%
+cover points            14 of 14 hit                                      all
 ======================= ================================================= ========
 
-From an empty build folder the run took 44 minutes of wall time and 74 minutes of CPU time, while
-other builds kept the load average between 9 and 43. Building the 14 test folders took most of it,
-and the tests themselves ran for 13 minutes in all. A coverage build of the small top level took
-184 s of CPU time against 165 s for the plain build, so running the tests from the coverage build
-costs CI about a tenth more than ``make test`` alone.
-
-``cover_write_avoids_read_bank`` is not hit, so the target fails. No top-level test runs the free
-cells down to two banks while the reader is busy, because pushout keeps H shared cells free and
-the allocator spreads the free cells over the banks. A frame within its reserve is written while
-any cell is free, so a test on the small build can give one queue a RESERVE of 32 and send it frames
-of one to four cells from every source at line rate, while its port drains into a sink that is
-ready about half the cycles.
+The run took 784 s of wall time while two niced synthesis runs shared the machine. Building the
+test folders takes most of it. A coverage build of the small top level took 184 s of CPU time
+against 165 s for the plain build, so running the tests from the coverage build costs CI about a
+tenth more than ``make test`` alone. ``cover_write_avoids_read_bank`` is hit only by
+small_full_buffer_reads, because pushout keeps H shared cells free and the allocator spreads the
+free cells over the banks in every other test.
