@@ -7,7 +7,8 @@ include $(SOURCE_ROOT)/syn/macros.mk
 export PLATFORM = ihp-sg13g2
 export DESIGN_NICKNAME = mlw_$(VARIANT)
 
-# Units are laid out on their own at 4 ports, 2 classes and 32 cells. The queue manager keeps 1,024
+# The admission engine can also be synthesized on its own at V8 and V16 size, to time its slot
+# cycle without the rest of the block. Units are laid out on their own at 4 ports, 2 classes and 32 cells. The queue manager keeps 1,024
 # cells, so that its entry, record, count and stash RAMs land on macros as they do at full size. The
 # cell buffer is laid out at full size, because at 32 cells its banks become 18,000 flops.
 SMALL_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 32
@@ -27,6 +28,12 @@ export DESIGN_NAME = mlw_queue_manager
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 1024
 export DIE_AREA = 0 0 1900 1500
 export CORE_AREA = 20 20 1880 1480
+else ifeq ($(VARIANT),admission_v8)
+export DESIGN_NAME = mlw_admission
+export VERILOG_TOP_PARAMS = NUM_PORTS 8 NUM_CLASSES 8 NUM_CELLS 4096 EXACT_VICTIM 1
+else ifeq ($(VARIANT),admission_v16)
+export DESIGN_NAME = mlw_admission
+export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CLASSES 8 NUM_CELLS 4096
 else ifneq ($(filter $(VARIANT),egress replicator),)
 export DESIGN_NAME = mlw_$(VARIANT)
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2
