@@ -126,11 +126,10 @@ the removed copy's description.
 Queue state
 ~~~~~~~~~~~
 
-``queue_frames`` and ``queue_length`` are registered and show every update of the previous clock
-edge. ``queue_head_valid[q]`` is high exactly when queue q holds a copy. ``queue_head`` is registered
-except in the cycle after a removal, when the queue manager passes the successor straight from the
-entry RAM read data while its head flops load it. That path starts at a RAM output and is listed
-among the timing risks. ``queue_free_entries`` counts entries that are
+``queue_frames``, ``queue_length``, ``queue_head`` and ``queue_head_valid`` are registered and show
+every update of the previous clock edge. ``queue_head_valid[q]`` is high exactly when queue q holds
+a copy, in the cycle after a removal as well, because the queue manager keeps each head's successor
+in flops and moves it into the head at the removal. ``queue_free_entries`` counts entries that are
 neither in a queue nor allocated.
 
 Cell reads
@@ -201,5 +200,6 @@ whole block     481,894 / 79,257   114,380 / 39,061    534,835 / 43,622 / 176,11
 The V16 and V8 blocks also hold 78 SRAM macros (24.73 mm2 in all at V8). In the small build each
 data bank is exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes most of its
 flops. ABC's buffer pass builds chains rather than trees on wide fan-outs, so the buffer counts
-overstate what layout will keep. The largest single item outside the admission engine is the
-release pipeline's 4,096-bit zero-count vector with its decoders, about 40,000 cells at V8.
+overstate what layout will keep. The queue manager row predates the successor flops described in the
+queue manager's notes. The largest single item outside the admission engine is the release
+pipeline's 4,096-bit zero-count vector with its decoders, about 40,000 cells at V8.

@@ -94,9 +94,10 @@ module mlw_queue_state
   entry_desc_t dequeue_read_data;
   entry_desc_t pushout_read_data;
 
-  // HEAD REFRESH
+  // HEAD AND SUCCESSOR
   entry_desc_t [NUM_QUEUES-1:0] head_q;
   logic [NUM_QUEUES-1:0] head_valid_q;
+  entry_desc_t [NUM_QUEUES-1:0] second_q;  // successor of the head while two or more are queued
   logic dequeue_refresh_valid;
   queue_index_t dequeue_refresh_queue;
   logic pushout_refresh_valid;
@@ -105,6 +106,8 @@ module mlw_queue_state
   // PORT DECISIONS
   entry_desc_t dequeue_head;
   entry_desc_t pushout_head;
+  entry_desc_t dequeue_second;
+  entry_desc_t pushout_second;
   count_t dequeue_frames;
   count_t pushout_frames;
   count_t append_frames;
@@ -131,6 +134,27 @@ module mlw_queue_state
   count_t dequeue_length_next;
   count_t pushout_frames_next;
   count_t pushout_length_next;
+
+  // SUCCESSOR SEEN BY EACH PORT
+  // A successor still being refreshed comes from the read data, so a second removal in the next
+  // cycle runs from the RAM output into the read address. No queue_head output sees it.
+  always_comb begin
+    dequeue_second = second_q[dequeue_index];
+    if (dequeue_refresh_valid && (dequeue_refresh_queue == dequeue_index)) begin
+      dequeue_second = dequeue_read_data;
+    end else if (pushout_refresh_valid && (pushout_refresh_queue == dequeue_index)) begin
+      dequeue_second = pushout_read_data;
+    end
+  end
+
+  always_comb begin
+    pushout_second = second_q[pushout_index];
+    if (dequeue_refresh_valid && (dequeue_refresh_queue == pushout_index)) begin
+      pushout_second = dequeue_read_data;
+    end else if (pushout_refresh_valid && (pushout_refresh_queue == pushout_index)) begin
+      pushout_second = pushout_read_data;
+    end
+  end
 
   // HEAD SEEN BY EACH PORT
   assign dequeue_head = queue_head[dequeue_index];
@@ -163,8 +187,8 @@ module mlw_queue_state
   assign link_write = replicator_queue_append_valid && !append_empty;
   assign link_write_address = queue_tail[append_index][ENTRY_ADDR_W-1:0];
   assign link_write_data = append_desc;
-  assign dequeue_read = dequeue_done;
-  assign pushout_read = pushout_done;
+  assign dequeue_read = dequeue_done && (dequeue_frames > count_t'(2));
+  assign pushout_read = pushout_done && (pushout_frames > count_t'(2));
 
   mlw_sram_2p #(
       .DEPTH(NUM_CELLS),
@@ -172,7 +196,7 @@ module mlw_queue_state
   ) u_entry_dequeue (
       .clk          (clk),
       .read_enable  (dequeue_read),
-      .read_address (dequeue_head.entry[ENTRY_ADDR_W-1:0]),
+      .read_address (dequeue_second.entry[ENTRY_ADDR_W-1:0]),
       .read_data    (dequeue_read_data),
       .write_enable (link_write),
       .write_address(link_write_address),
@@ -185,7 +209,7 @@ module mlw_queue_state
   ) u_entry_pushout (
       .clk          (clk),
       .read_enable  (pushout_read),
-      .read_address (pushout_head.entry[ENTRY_ADDR_W-1:0]),
+      .read_address (pushout_second.entry[ENTRY_ADDR_W-1:0]),
       .read_data    (pushout_read_data),
       .write_enable (link_write),
       .write_address(link_write_address),
@@ -193,14 +217,13 @@ module mlw_queue_state
   );
 
   // REFRESH TRACKING
-  // A removal that leaves the queue non-empty gets its new head from the RAM in the next cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dequeue_refresh_valid <= 1'b0;
       pushout_refresh_valid <= 1'b0;
     end else begin
-      dequeue_refresh_valid <= dequeue_done && (dequeue_frames != count_t'(1));
-      pushout_refresh_valid <= pushout_done && (pushout_frames != count_t'(1));
+      dequeue_refresh_valid <= dequeue_read;
+      pushout_refresh_valid <= pushout_read;
     end
   end
 
@@ -297,12 +320,30 @@ module mlw_queue_state
       head_q <= '0;
     end else begin
       for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (appended[queue] && append_empty) begin
+        if (dequeued[queue] && (queue_frames[queue] != count_t'(1))) begin
+          head_q[queue] <= dequeue_second;
+        end else if (pushed[queue] && (queue_frames[queue] != count_t'(1))) begin
+          head_q[queue] <= pushout_second;
+        end else if (appended[queue] && append_empty) begin
           head_q[queue] <= append_desc;
+        end
+      end
+    end
+  end
+
+  // SUCCESSOR
+  // A removal from three or more copies leaves the successor to the refresh in the next cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= '0;
+    end else begin
+      for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+        if (appended[queue] && !append_empty && (append_frames_next == count_t'(2))) begin
+          second_q[queue] <= append_desc;
         end else if (refreshed_by_dequeue[queue]) begin
-          head_q[queue] <= dequeue_read_data;
+          second_q[queue] <= dequeue_read_data;
         end else if (refreshed_by_pushout[queue]) begin
-          head_q[queue] <= pushout_read_data;
+          second_q[queue] <= pushout_read_data;
         end
       end
     end
@@ -323,20 +364,7 @@ module mlw_queue_state
   end
 
   // HEAD OUTPUT
-  // A queue that lost its head in the previous cycle shows its new head straight from the entry
-  // RAM read data, so back-to-back pushouts see the real head and run at one per cycle. The read
-  // data thus starts paths into the admission keys and the egress choice.
-  always_comb begin
-    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      queue_head[queue] = head_q[queue];
-      if (refreshed_by_dequeue[queue]) begin
-        queue_head[queue] = dequeue_read_data;
-      end else if (refreshed_by_pushout[queue]) begin
-        queue_head[queue] = pushout_read_data;
-      end
-    end
-  end
-
+  assign queue_head = head_q;
   assign queue_head_valid = head_valid_q;
 
   // REMOVED COPIES

@@ -20,20 +20,23 @@ flop                  type             meaning
 ===================== ================ =========================================================
 ``head_q``            ``entry_desc_t`` head entry and its frame description
 ``head_valid_q``      1 bit            the queue holds at least one copy
+``second_q``          ``entry_desc_t`` the head's successor, meaningful with two or more copies
 ``queue_tail``        ``entry_id_t``   last entry, the one whose RAM word the next append writes
 ``queue_frames``      ``count_t``      copies in the list
 ``queue_length``      ``count_t``      sum of the copies' cells
 ===================== ================ =========================================================
 
-The outputs ``queue_head`` and ``queue_head_valid`` always show the current head. In the cycle
-after a removal that leaves the queue non-empty, the new head is still on the read data of the
-entry RAM, and ``queue_head`` takes it from there while ``head_q`` loads it. ``queue_head_valid``
-is therefore high exactly when the queue holds a copy, including during back-to-back removals.
+``queue_head`` is ``head_q`` and ``queue_head_valid`` is ``head_valid_q``, so both come straight
+from flops. ``queue_head_valid`` is high exactly when the queue holds a copy, in the cycle after a
+removal as well. A removal moves the successor into ``head_q``, so the new head is ready at the next
+edge without an entry RAM read, and the RAM only refills ``second_q``.
 
-Note that this puts the entry RAM read data at the start of combinational paths into the admission
-keys, the pushout estimate and the egress choice. We accept this because a head that is not valid
-for a cycle holds the pushout trigger off and halves the rate of back-to-back pushouts of small
-frames. These paths have not been timed yet.
+We keep the successor because the head feeds the admission keys, Max, the write-slot decision, the
+pushout estimate and the egress choice. Taken from the entry RAM read data, the new head would
+start these paths about 7.4 ns into the cycle at the slow corner, after the macro's clock-to-q, and
+they would need about 16 ns against the 15.625 ns clock. The successor costs one ``entry_desc_t``
+of flops per queue, which is 5,504 flops at V16 (128 queues) and 2,752 at V8, each with its load
+multiplexer.
 
 Entry RAM words
 ---------------
@@ -41,9 +44,12 @@ Entry RAM words
 The two copies are ``mlw_sram_2p`` instances of NUM_CELLS words of ``entry_desc_t`` (43 bits). The
 word of entry e describes e's successor in full: the successor's entry id and its
 ``frame_desc_t``. An append of entry n to a queue that stays non-empty writes
-``word[tail] = {n, frame}`` to both copies. A dequeue reads ``word[head]`` from copy D and a
-pushout reads it from copy P, and the data is the new head. An append to an empty queue writes no
-word and loads the head flops directly.
+``word[tail] = {n, frame}`` to both copies. An append to an empty queue writes no word and loads
+``head_q``, and an append that makes the second copy also loads ``second_q``.
+
+A removal from a queue of three or more copies reads ``word[second]``, from copy D for a dequeue
+and from copy P for a pushout, and the data is the new successor. With two copies there is nothing
+to read, and the successor is either gone or is the copy appended in the same cycle.
 
 Operations in one cycle
 -----------------------
@@ -64,19 +70,21 @@ Every presented request gets a response in the next cycle, a pushout presented w
 included (it is cancelled). The response carries the queue and, when done, the removed copy's
 ``frame_desc_t``.
 
-The head used by a request is ``queue_head``, which comes from the head flops, or from the entry
-RAM when the queue lost its head in the previous cycle. Two registered tags, one per removal port,
-name the queue whose new head is on the read data of copy D or copy P. The tag is set only when the
-removal left the queue non-empty, so the read data is always a written word. This forward covers
-dequeue after pushout, pushout after dequeue and removals in consecutive cycles on one queue, and
-it also gives the read address of the next removal.
+The head used by a request is ``head_q``. Two registered tags, one per removal port, name the queue
+whose successor is on the read data of copy D or copy P in this cycle, and ``second_q`` loads it at
+the next edge. A second removal from that queue in this cycle takes the read data as its new head
+and as its own read address. This path runs from the RAM output into ``head_q`` and into a read
+address, and reaches no output. It covers dequeue after pushout, pushout after dequeue
+and removals in consecutive cycles on one queue. The tags of the two ports never name one queue,
+because the dequeue wins a queue that both ports hit in one cycle.
 
 Frames and length are updated per port rather than per queue: one adder for the append queue
 (including a removal on the same queue), one for the dequeue queue and one for the pushout queue.
 
-No word is read in the cycle it is written. A removal reads ``word[head]`` and the append writes
-``word[tail]``, which are the same entry only for a one-copy queue, and then the removal empties
-the queue and the append writes no word.
+No word is read in the cycle it is written, and no word is read before it is written. A removal
+reads ``word[second]`` only while a third copy exists, so that word already holds the third copy. The
+append writes ``word[tail]``, and the tail is the successor only in a two-copy queue, which is not
+read.
 
 Release pipeline
 ----------------
@@ -145,8 +153,8 @@ Verification
 ------------
 
 ``mlw_queue_manager_checker`` is bound to the unit. It keeps a shadow list per queue from the
-appends and removals it sees, and checks every cycle that frames, length and the valid head match
-the list and that ``queue_free_entries`` equals NUM_CELLS minus the copies queued. It also checks
+appends and removals it sees, and checks every cycle that frames, length, the valid head and the
+head's successor (``second_q``, or the read data while it refills) match the list and that ``queue_free_entries`` equals NUM_CELLS minus the copies queued. It also checks
 that no removal is made from an empty queue or of an entry other than the head, that no entry is
 allocated or freed twice, that no frame is released more often than planned or freed twice, that a
 freed frame carries its record, that the release FIFO never overflows, that the pool has an entry

@@ -53,7 +53,14 @@ module mlw_queue_manager_checker
     input count_t [NUM_QUEUES-1:0] queue_length,
     input entry_desc_t [NUM_QUEUES-1:0] queue_head,
     input logic [NUM_QUEUES-1:0] queue_head_valid,
-    input count_t queue_free_entries
+    input count_t queue_free_entries,
+
+    // SUCCESSORS
+    input entry_desc_t [NUM_QUEUES-1:0] state_second,
+    input logic [NUM_QUEUES-1:0] state_refill_dequeue,
+    input logic [NUM_QUEUES-1:0] state_refill_pushout,
+    input entry_desc_t state_dequeue_read_data,
+    input entry_desc_t state_pushout_read_data
 );
 
   // SHADOW LISTS
@@ -163,6 +170,12 @@ module mlw_queue_manager_checker
         if (queue_head_valid[queue]) begin
           assert (shadow_list[queue].size() != 0 && queue_head[queue] == shadow_list[queue][0])
           else $error("queue %0d head does not match its list", queue);
+        end
+        if (shadow_list[queue].size() >= 2) begin
+          assert (state_refill_dequeue[queue] ? state_dequeue_read_data == shadow_list[queue][1] :
+                  state_refill_pushout[queue] ? state_pushout_read_data == shadow_list[queue][1] :
+                  state_second[queue] == shadow_list[queue][1])
+          else $error("queue %0d successor of the head does not match its list", queue);
         end
       end
       assert (int'(queue_free_entries) == NUM_CELLS - shadow_copies)
@@ -350,5 +363,10 @@ bind mlw_queue_manager mlw_queue_manager_checker #(
     .queue_length                  (queue_length),
     .queue_head                    (queue_head),
     .queue_head_valid              (queue_head_valid),
-    .queue_free_entries            (queue_free_entries)
+    .queue_free_entries            (queue_free_entries),
+    .state_second                  (u_queue_state.second_q),
+    .state_refill_dequeue          (u_queue_state.refreshed_by_dequeue),
+    .state_refill_pushout          (u_queue_state.refreshed_by_pushout),
+    .state_dequeue_read_data       (u_queue_state.dequeue_read_data),
+    .state_pushout_read_data       (u_queue_state.pushout_read_data)
 );
