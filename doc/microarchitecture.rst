@@ -60,7 +60,7 @@ link copy B       4,096 x 12          2P     write slot                   reclai
 bank free FIFO    4 x 1,024 x 10      2P     reclaim walker               allocator
 chain FIFO        4,096 x 18          2P     release pipeline, drops      reclaim walker
 frame record      4,096 x 36          2P     frame completion             release pipeline
-release count     4,096 x 5           2P     release pipeline             release pipeline
+release count     1,024 x 16          2P     release pipeline             release pipeline
 entry copy D, P   4,096 x 43 each     2P     append                       dequeue, pushout
 entry free list   2,048 x 24          2P     removal ports                append
 ================= =================== ====== ============================ =====================
@@ -200,6 +200,6 @@ whole block     481,894 / 79,257   114,380 / 39,061    534,835 / 43,622 / 176,11
 The V16 and V8 blocks also hold 78 SRAM macros (24.73 mm2 in all at V8). In the small build each
 data bank is exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes most of its
 flops. ABC's buffer pass builds chains rather than trees on wide fan-outs, so the buffer counts
-overstate what layout will keep. The queue manager row predates the successor flops described in the
-queue manager's notes. The largest single item outside the admission engine is the release
-pipeline's 4,096-bit zero-count vector with its decoders, about 40,000 cells at V8.
+overstate what layout will keep. The queue manager row and the macro count predate the successor
+flops and the packed release counts described in the queue manager's notes. The packed counts take
+one macro where the earlier count RAM took four.

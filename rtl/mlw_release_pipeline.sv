@@ -32,7 +32,20 @@ module mlw_release_pipeline
   localparam int unsigned PUSHOUT_DEPTH = 4;
   localparam int unsigned PUSHOUT_COUNT_W = $clog2(PUSHOUT_DEPTH + 1);
 
+  // Four frames share one 16-bit count word, so the count RAM fills one macro at full size.
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned COUNT_WORDS = NUM_CELLS / SLOTS;
+  localparam int unsigned WORD_ADDR_W = CELL_ADDR_W - SLOT_W;
+
+  // A stored count stays below planned, which is at most 16, so it fits in four bits.
+  localparam int unsigned RELEASED_W = COPIES_W - 1;
+
   typedef logic [CELL_ADDR_W-1:0] frame_index_t;
+  typedef logic [WORD_ADDR_W-1:0] word_address_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [RELEASED_W-1:0] released_t;
+  typedef released_t [SLOTS-1:0] count_word_t;
 
   // PUSHOUT RELEASE FIFO
   logic pushout_pop;
@@ -50,22 +63,24 @@ module mlw_release_pipeline
   logic release_valid_r1;
   logic release_pushout_r1;
   frame_index_t release_frame_r1;
+  word_address_t release_word_r1;
+  slot_t release_slot_r1;
   frame_record_t record_r1;
-  copies_t count_read_r1;
+  count_word_t count_read_r1;
+  count_word_t count_word_r1;
   copies_t released_r1;
   copies_t released_next_r1;
+  count_word_t count_write_data_r1;
   logic freed_r1;
   logic count_write_r1;
 
-  // FORWARDING FROM THE LAST UPDATE
+  // FORWARDING FROM THE LAST WRITE
   logic update_valid_r2;
-  frame_index_t update_frame_r2;
-  copies_t update_count_r2;
+  word_address_t update_word_r2;
+  count_word_t update_data_r2;
 
-  // ZERO-COUNT FLAGS
-  logic [NUM_CELLS-1:0] count_zero;
-  logic [NUM_CELLS-1:0] zero_set;
-  logic [NUM_CELLS-1:0] zero_clear;
+  // WRITTEN COUNT WORDS
+  logic [COUNT_WORDS-1:0] word_written;
 
   mlw_fifo #(
       .WIDTH(CELL_ADDR_W),
@@ -133,64 +148,72 @@ module mlw_release_pipeline
       .write_data   (ingress_queue_record_s1)
   );
 
+  assign release_word_r1 = release_frame_r1[CELL_ADDR_W-1:SLOT_W];
+  assign release_slot_r1 = release_frame_r1[SLOT_W-1:0];
+
   mlw_sram_2p #(
-      .DEPTH(NUM_CELLS),
-      .WIDTH(COPIES_W)
+      .DEPTH(COUNT_WORDS),
+      .WIDTH($bits(count_word_t))
   ) u_count (
       .clk          (clk),
       .read_enable  (release_valid_r0),
-      .read_address (release_frame_r0),
+      .read_address (release_frame_r0[CELL_ADDR_W-1:SLOT_W]),
       .read_data    (count_read_r1),
       .write_enable (count_write_r1),
-      .write_address(release_frame_r1),
-      .write_data   (released_next_r1)
+      .write_address(release_word_r1),
+      .write_data   (count_write_data_r1)
   );
 
   // UPDATE
-  // A release of the frame updated in the previous cycle read the count RAM during its write.
+  // A release in the word written in the previous cycle read the count RAM during that write. A
+  // word never written since reset holds no count yet, so all its frames read zero.
   always_comb begin
-    if (update_valid_r2 && (update_frame_r2 == release_frame_r1)) begin
-      released_r1 = update_count_r2;
-    end else if (count_zero[release_frame_r1]) begin
-      released_r1 = '0;
+    if (update_valid_r2 && (update_word_r2 == release_word_r1)) begin
+      count_word_r1 = update_data_r2;
+    end else if (word_written[release_word_r1]) begin
+      count_word_r1 = count_read_r1;
     end else begin
-      released_r1 = count_read_r1;
+      count_word_r1 = '0;
     end
   end
 
+  assign released_r1 = copies_t'(count_word_r1[release_slot_r1]);
   assign released_next_r1 = released_r1 + copies_t'(1);
   assign freed_r1 = (released_next_r1 == record_r1.planned);
-  assign count_write_r1 = release_valid_r1 && !freed_r1;
+
+  // The last release puts the count back to zero for the next frame with this id. A frame freed
+  // by its first release leaves a zero count and needs no write.
+  always_comb begin
+    count_write_data_r1 = count_word_r1;
+    count_write_data_r1[release_slot_r1] = freed_r1 ? '0 : released_t'(released_next_r1);
+  end
+
+  assign count_write_r1 = release_valid_r1 && (!freed_r1 || (released_r1 != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_valid_r2 <= 1'b0;
     end else begin
-      update_valid_r2 <= release_valid_r1;
+      update_valid_r2 <= count_write_r1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_frame_r2 <= '0;
-      update_count_r2 <= '0;
-    end else if (release_valid_r1) begin
-      update_frame_r2 <= release_frame_r1;
-      update_count_r2 <= released_next_r1;
+      update_word_r2 <= '0;
+      update_data_r2 <= '0;
+    end else if (count_write_r1) begin
+      update_word_r2 <= release_word_r1;
+      update_data_r2 <= count_write_data_r1;
     end
   end
 
-  // ZERO-COUNT FLAGS
-  // Set by the record write, cleared by the first release, so the count RAM needs no reset.
-  assign zero_set = NUM_CELLS'(ingress_queue_record_valid_s1)
-      << ingress_queue_record_frame_s1[CELL_ADDR_W-1:0];
-  assign zero_clear = NUM_CELLS'(release_valid_r1) << release_frame_r1;
-
+  // WRITTEN WORDS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_zero <= '0;
-    end else if (ingress_queue_record_valid_s1 || release_valid_r1) begin
-      count_zero <= (count_zero & ~zero_clear) | zero_set;
+      word_written <= '0;
+    end else if (count_write_r1) begin
+      word_written[release_word_r1] <= 1'b1;
     end
   end
 

@@ -95,11 +95,11 @@ Egress releases and pushed-out copies pass one pipeline at one release per cycle
 stage      work
 ========== ========================================================================================
 select     an egress release goes in at once. Otherwise the head of the pushout release FIFO goes
-           in, unless ``buffer_queue_chain_pause`` is high. The frame record and release-count
-           RAMs are read.
-update     released = the forwarded count, else 0 if the frame's zero flag is set, else the RAM
-           word. When released + 1 = planned the frame is freed. Otherwise released + 1 is
-           written back. The zero flag is cleared.
+           in, unless ``buffer_queue_chain_pause`` is high. The frame record and the count word of
+           the frame are read.
+update     released = the frame's slot of the forwarded word, else of the RAM word when that word
+           has been written since reset, else 0. When released + 1 = planned the frame is freed
+           and its slot is set back to 0. Otherwise released + 1 is written to the slot.
 output     ``queue_buffer_chain`` = {frame id, record tail, record cells},
            ``queue_admission_free_record`` = the record and ``queue_admission_free_pushout`` = the
            source of the freeing release, all registered and valid together
@@ -115,13 +115,24 @@ of its releases completes the count, which the pushout engine ignores.
 * An egress release in cycle T frees its frame (when it is the last copy) on the chain output in
   cycle T+2. A pushout done in cycle T enters the FIFO at the end of T and frees its frame no
   earlier than T+3.
-* A release of the frame updated in the previous cycle takes the count from a register of that
-  update, because its RAM read met the write. Releases of one frame on consecutive cycles and in
+* A release in the count word written in the previous cycle takes the word from a register of that
+  write, because its RAM read met the write. Releases of one frame on consecutive cycles and in
   one cycle (one from each source) are therefore all counted, and the frame is freed once.
-* A unicast frame is freed by its first release, with no count write.
-* The zero flags are a NUM_CELLS-bit flop vector, set by the record write
-  (``ingress_queue_record_*``) and cleared by the frame's first release. A new frame's count thus
-  reads as zero, and the count RAM needs no initialization.
+* A frame freed by its first release, every unicast frame among them, writes no count.
+
+The release-count RAM holds four frames per word, one 4-bit slot each, with the slot chosen by the
+bank bits of the frame id. A stored count is always below planned, which is at most 16, so four
+bits are enough. At full size this is 1,024 words of 16 bits, exactly one 2P macro. Every frame's
+slot is zero from its completion to its first release, because the last release of the previous
+frame with that id set it back to zero. A word that has not been written since reset is not
+trusted, and a flop per word (``word_written``, NUM_CELLS/4 bits, cleared by reset) marks the words
+the pipeline has written. The first write of a word clears its other three slots, which is correct
+because none of their frames has been released yet. The count RAM therefore needs no
+initialization, and frame completion never writes it.
+
+This replaces a NUM_CELLS-bit zero flag per frame id, set at completion and cleared at the first
+release, whose decoders and read mux took about 40,000 cells at V8, and a count RAM of 4,096 words
+of 5 bits on four macros.
 
 The pushout release FIFO is an ``mlw_fifo`` of 4 frame ids. Pushout releases wait in it for a cycle
 with no egress release and no chain pause, because egress releases are never held.
@@ -148,6 +159,27 @@ With these levels the stack never holds more than 8 entries and is never empty w
 holds a word, so an allocation always finds an entry in flops when ``queue_free_entries`` is not
 zero. ``queue_free_entries`` is a counter, NUM_CELLS at reset, that rises with each free and falls
 with each append.
+
+Size and timing
+---------------
+
+The unit is synthesized on its own at 4 ports, 2 classes and 1,024 cells, so that its entry, record
+and stash RAMs land on macros as they do at full size. At this size the count RAM is 256 words of 16
+bits, exactly 4,096 bits, which the RAM wrapper keeps in flops, so about 4,100 of the flops below
+are count words that take one macro at full size.
+
+=========================================== ============================== ==========================================
+figure                                      result                         measured by
+=========================================== ============================== ==========================================
+cells, flops, macros                        39,910, 5,711, 7 (2.132 mm2)   ``make synth SYNTH_VARIANTS=queue_manager``
+worst setup slack, slow and fast corner     +5.635 ns and +7.533 ns        ``make synth SYNTH_VARIANTS=queue_manager``
+worst hold slack before layout, slow, fast  -0.640 ns and -0.266 ns        ``make synth SYNTH_VARIANTS=queue_manager``
+=========================================== ============================== ==========================================
+
+The worst setup path runs from the frame record RAM through the count update into the count words.
+The entry RAM read data ends at ``head_q``, ``second_q`` and the read addresses, and every
+``queue_head`` output leaves a flop. The hold misses
+are at SRAM macro inputs and are left to the layout's hold repair.
 
 Verification
 ------------
