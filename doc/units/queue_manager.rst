@@ -168,18 +168,20 @@ and stash RAMs land on macros as they do at full size. At this size the count RA
 bits, exactly 4,096 bits, which the RAM wrapper keeps in flops, so about 4,100 of the flops below
 are count words that take one macro at full size.
 
-=========================================== ============================== ==========================================
-figure                                      result                         measured by
-=========================================== ============================== ==========================================
-cells, flops, macros                        39,910, 5,711, 7 (2.132 mm2)   ``make synth SYNTH_VARIANTS=queue_manager``
-worst setup slack, slow and fast corner     +5.635 ns and +7.533 ns        ``make synth SYNTH_VARIANTS=queue_manager``
-worst hold slack before layout, slow, fast  -0.640 ns and -0.266 ns        ``make synth SYNTH_VARIANTS=queue_manager``
-=========================================== ============================== ==========================================
+========================================= ============================== ==========================================
+figure                                    result                         measured by
+========================================= ============================== ==========================================
+cells, flops, macros (unit alone)         39,910, 5,711, 7 (2.132 mm2)   ``make synth SYNTH_VARIANTS=queue_manager``
+setup slack, slow and fast (unit alone)   +5.635 ns and +7.533 ns        ``make synth SYNTH_VARIANTS=queue_manager``
+hold slack, slow and fast (unit alone)    -0.640 ns and -0.266 ns        ``make synth SYNTH_VARIANTS=queue_manager``
+generic gates, flops, macros (V8)         57,633, 9,432, 27              ``make synth-gates SYNTH_VARIANTS=v8``
+release pipeline gates and flops (V8)     4,427 and 1,115                ``make synth-gates SYNTH_VARIANTS=v8``
+========================================= ============================== ==========================================
 
 The worst setup path runs from the frame record RAM through the count update into the count words.
 The entry RAM read data ends at ``head_q``, ``second_q`` and the read addresses, and every
-``queue_head`` output leaves a flop. The hold misses
-are at SRAM macro inputs and are left to the layout's hold repair.
+``queue_head`` output leaves a flop. The hold misses are at SRAM macro inputs before layout and
+are left to the layout's hold repair.
 
 Verification
 ------------
