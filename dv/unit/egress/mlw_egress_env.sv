@@ -99,10 +99,32 @@ module mlw_egress_env
   bit drr_protected[NUM_PORTS];
 
   // MAC SINKS
+  logic [NUM_PORTS-1:0] sink_ready;
   bit mac_fifo[NUM_PORTS][$];
   int mac_credit[NUM_PORTS];
   bit mac_in_frame[NUM_PORTS];
   bit mac_gap_due[NUM_PORTS];
+
+  // TURNOVER GATE
+  // While armed, a port that shows its tlast beat is held with tready low. Its MAC drains to seven
+  // beats and stops, or drains empty in the rounds marked empty. When every port is held, all
+  // take their tlast beat in the same cycle.
+  logic [NUM_PORTS-1:0] at_tlast;
+  logic turnover_release;
+  bit turnover_armed = 1'b0;
+  bit turnover_empty = 1'b0;
+  longint turnover_next = 1000;
+  longint turnover_cycle = -1;
+  int turnover_rounds = 0;
+  longint turnover_gap_count = 0;
+  longint turnover_gap_expected = 0;
+  longint turnover_gap_sum = 0;
+  longint turnover_full_max = 0;
+  longint turnover_empty_max = 0;
+  longint turnover_round_max[longint];
+  longint turnover_port_max[NUM_PORTS];
+  longint turnover_protected_max = -1;
+  int turnover_protected_port = -1;
 
   // COUNTS AND MEASUREMENTS
   longint appended_copies = 0;
@@ -379,6 +401,30 @@ module mlw_egress_env
     end
   endfunction
 
+  // One unicast protected-class frame for the port, when its protected queue is empty
+  function automatic void make_protected_frame(int unsigned port);
+    int unsigned bytes;
+    int frame;
+    copy_t item;
+    item.queue = queue_id_t'(queue_of(port, PROTECTED_CLASS));
+    if (queued(item.queue) != 0) begin
+      return;
+    end
+    bytes = draw_bytes();
+    frame = u_buffer.allocate_frame(bytes, next_uid, 1);
+    if (frame < 0) begin
+      return;
+    end
+    item.frame.frame = cell_id_t'(frame);
+    item.frame.cells = frame_cells_t'((bytes + CELL_BYTES - 1) / CELL_BYTES);
+    item.frame.bytes = frame_bytes_t'(bytes);
+    item.frame.multicast = 1'b0;
+    item.uid = next_uid;
+    next_uid++;
+    pending.push_back(item);
+    pending_per_queue[item.queue]++;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       append_valid <= 1'b0;
@@ -436,19 +482,31 @@ module mlw_egress_env
   // SINKS
   // The MAC model holds up to eight beats and drains one every 4.096 cycles, with the preamble
   // and gap after each tlast. An empty FIFO while a frame is on the wire is an underrun.
+  always_comb begin
+    at_tlast = m_axis_tvalid & m_axis_tlast;
+    turnover_release = turnover_armed && (at_tlast == '1) && (sink_ready == '1);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      m_axis_tready[p] = sink_ready[p] && (!turnover_armed || !at_tlast[p] || turnover_release);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axis_tready <= '0;
+      sink_ready <= '0;
     end else begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        bit held;
+        held = turnover_armed && at_tlast[p] && !turnover_release;
         case (scenario.sink_mode)
-          SINK_READY:  m_axis_tready[p] <= 1'b1;
-          SINK_RANDOM: m_axis_tready[p] <= ($urandom_range(99) < scenario.ready_percent);
+          SINK_READY:  sink_ready[p] <= 1'b1;
+          SINK_RANDOM: sink_ready[p] <= ($urandom_range(99) < scenario.ready_percent);
           default: begin
             if (m_axis_tvalid[p] && m_axis_tready[p]) begin
               mac_fifo[p].push_back(m_axis_tlast[p]);
             end
-            mac_credit[p] += MAC_CREDIT_PER_CYCLE;
+            if (!(held && !turnover_empty && mac_fifo[p].size() < int'(MAC_FIFO_BEATS))) begin
+              mac_credit[p] += MAC_CREDIT_PER_CYCLE;
+            end
             if (mac_gap_due[p]) begin
               if (mac_credit[p] >= int'(MAC_GAP_COST)) begin
                 mac_credit[p] -= MAC_GAP_COST;
@@ -462,16 +520,33 @@ module mlw_egress_env
                 mac_in_frame[p] = !last;
                 mac_gap_due[p]  = last;
               end else begin
-                if (mac_in_frame[p]) begin
+                if (mac_in_frame[p] && !held) begin
                   underruns++;
                   fail($sformatf("MAC underrun on port %0d", p));
                 end
                 mac_credit[p] = int'(MAC_BEAT_COST);
               end
             end
-            m_axis_tready[p] <= (mac_fifo[p].size() < int'(MAC_FIFO_BEATS));
+            sink_ready[p] <= (mac_fifo[p].size() < int'(MAC_FIFO_BEATS));
           end
         endcase
+      end
+
+      // TURNOVER RELEASE
+      if (turnover_release) begin
+        turnover_armed = 1'b0;
+        turnover_cycle = cycle;
+        turnover_rounds++;
+        turnover_round_max[cycle] = 0;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          bit waiting;
+          waiting = 1'b0;
+          for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+            waiting |= (queue_frames[queue_of(p, c)] != 0);
+          end
+          turnover_gap_expected += (waiting && !egress_pause[p]) ? 1 : 0;
+        end
+        turnover_next = cycle + $urandom_range(400, 100);
       end
     end
   end
@@ -600,6 +675,23 @@ module mlw_egress_env
     end
   end
 
+  // TURNOVER GAPS
+  function automatic void record_turnover_gap(int unsigned port, longint gap);
+    turnover_gap_count++;
+    turnover_gap_sum += gap;
+    if (gap > turnover_round_max[turnover_cycle]) begin
+      turnover_round_max[turnover_cycle] = gap;
+    end
+    if (gap > turnover_port_max[port]) begin
+      turnover_port_max[port] = gap;
+    end
+    if (turnover_empty && gap > turnover_empty_max) begin
+      turnover_empty_max = gap;
+    end else if (!turnover_empty && gap > turnover_full_max) begin
+      turnover_full_max = gap;
+    end
+  endfunction
+
   // STREAM MONITOR
   always @(posedge clk) begin
     if (rst_n && !failed) begin
@@ -639,6 +731,9 @@ module mlw_egress_env
               fail($sformatf("port %0d waited %0d cycles from tlast to the next first beat", p, gap
                    ));
             end
+            if (scenario.turnover && gap_start[p] == turnover_cycle) begin
+              record_turnover_gap(p, gap);
+            end
             gap_start[p] = -1;
           end
           if (queue_class(current[p].queue) == PROTECTED_CLASS) begin
@@ -652,6 +747,11 @@ module mlw_egress_env
                 start = last_tlast[p];
               end
               latency = cycle - start;
+              if (scenario.turnover && last_tlast[p] == turnover_cycle
+                  && latency > turnover_protected_max) begin
+                turnover_protected_max  = latency;
+                turnover_protected_port = p;
+              end
               protected_latency_count++;
               if (latency > protected_latency_max) begin
                 protected_latency_max = latency;
@@ -895,6 +995,7 @@ module mlw_egress_env
       drr_backlogged[p] = new[DRR_CLASSES];
       drr_head_bytes[p] = new[DRR_CLASSES];
       drr_protected[p] = 1'b0;
+      turnover_port_max[p] = 0;
     end
     for (int r = 0; r < scenario.resets; r++) begin
       reset_at.push_back(longint'($urandom_range(scenario.cycles - 200, 200)));
@@ -908,6 +1009,11 @@ module mlw_egress_env
     // TRAFFIC
     for (int c = 0; c < scenario.cycles && !failed; c++) begin
       @(negedge clk);
+      if (scenario.turnover && !turnover_armed && cycle >= turnover_next) begin
+        turnover_empty = (turnover_rounds % 2) == 1;
+        turnover_armed = 1'b1;
+        make_protected_frame($urandom_range(NUM_PORTS - 1));
+      end
       foreach (reset_at[r]) begin
         if (reset_at[r] == c) begin
           rst_n = 1'b0;
@@ -922,6 +1028,7 @@ module mlw_egress_env
 
     // DRAIN
     generating = 1'b0;
+    turnover_armed = 1'b0;
     draining = 1'b1;
     pushout_percent = 0;
     cancel_percent = 0;
@@ -974,6 +1081,38 @@ module mlw_egress_env
       $display(
           "env %0dx%0d %s: protected class arrival (or tlast) to first beat max %0d cycles over %0d frames",
           NUM_PORTS, NUM_CLASSES, test_name, protected_latency_max, protected_latency_count);
+    end
+    if (scenario.turnover) begin
+      string  ports;
+      longint round_sum;
+      round_sum = 0;
+      foreach (turnover_round_max[r]) begin
+        round_sum += turnover_round_max[r];
+      end
+      ports = "";
+      foreach (turnover_port_max[p]) begin
+        ports = {ports, $sformatf(" %0d", turnover_port_max[p])};
+      end
+      $display(
+          "env %0dx%0d %s: %0d rounds of every port turning over in one cycle, tlast to next first beat max %0d with full sinks and %0d with empty sinks, mean %0.1f, slowest port per round mean %0.1f",
+          NUM_PORTS, NUM_CLASSES, test_name, turnover_rounds, turnover_full_max,
+          turnover_empty_max, real'(turnover_gap_sum) / real'(turnover_gap_count),
+          real'(round_sum) / real'(turnover_rounds));
+      $display("env %0dx%0d %s: worst gap per port:%s", NUM_PORTS, NUM_CLASSES, test_name, ports);
+      $display(
+          "env %0dx%0d %s: protected frame after a turnover, tlast to first beat max %0d (port %0d)",
+          NUM_PORTS, NUM_CLASSES, test_name, turnover_protected_max, turnover_protected_port);
+      if (turnover_rounds < 10) begin
+        fail($sformatf("only %0d turnover rounds", turnover_rounds));
+      end else if (turnover_gap_count != turnover_gap_expected) begin
+        fail($sformatf(
+             "%0d turnover gaps measured where %0d ports had a frame queued",
+             turnover_gap_count,
+             turnover_gap_expected
+             ));
+      end else if (turnover_protected_max < 0) begin
+        fail("no protected frame was sent straight after a turnover");
+      end
     end
     if (scenario.sink_mode == SINK_MAC) begin
       longint total;

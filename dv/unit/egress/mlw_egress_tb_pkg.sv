@@ -34,6 +34,7 @@ package mlw_egress_tb_pkg;
     int         gap_bound;            // cycles from tlast to the next first beat
     bit         check_protected;
     bit         check_drr;
+    bit         turnover;             // every port held at tlast, then all released together
   } scenario_t;
 
   // One frame copy waiting for its append
@@ -101,6 +102,7 @@ package mlw_egress_tb_pkg;
     s.check_gap = 1'b0;
     s.gap_bound = GAP_BOUND;
     s.check_protected = 1'b0;
+    s.turnover = 1'b0;
     case (name)
       "egress_smoke": begin
         s.cycles = 4000;
@@ -164,6 +166,26 @@ package mlw_egress_tb_pkg;
         s.fixed_bytes = 128;
         s.bubble_percent = 0;
         s.check_gap = 1'b1;
+      end
+      "egress_turnover": begin
+        s.cycles = 30000;
+        s.sink_mode = SINK_MAC;
+        s.bubble_percent = 0;
+        s.fixed_bytes = 384;
+        s.turnover = 1'b1;
+        s.check_protected = 1'b1;
+        s.check_gap = 1'b1;
+        s.gap_bound = SINK_GAP_BOUND;
+      end
+      "egress_turnover_mixed": begin
+        s.cycles = 40000;
+        s.sink_mode = SINK_MAC;
+        s.bubble_percent = 0;
+        s.min_bytes = 129;
+        s.turnover = 1'b1;
+        s.check_protected = 1'b1;
+        s.check_gap = 1'b1;
+        s.gap_bound = SINK_GAP_BOUND;
       end
       "egress_pause": begin
         s.cycles = 30000;
