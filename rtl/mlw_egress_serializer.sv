@@ -40,8 +40,13 @@ module mlw_egress_serializer
   localparam int unsigned PACE_PERIOD = 512;
   localparam int unsigned PACE_FRACTION_W = $clog2(PACE_PERIOD);
   localparam int unsigned SINK_BEATS = 8;
+  localparam int unsigned BYTE_UNITS = PACE_PERIOD / BEAT_BYTES;
+  localparam int unsigned GAP_BYTES = 20;  // preamble and inter-frame gap
+  localparam int unsigned WORK_W = 14;
+  localparam int unsigned LAST_BYTES_W = $clog2(BEAT_BYTES + 1);
 
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
+  typedef logic [WORK_W-1:0] work_t;
 
   cell_data_t [PREFETCH_CELLS-1:0] prefetch_data;
   logic write_slot;
@@ -54,6 +59,7 @@ module mlw_egress_serializer
   logic single_cell;
   logic started;
   logic [BEAT_BYTES-1:0] last_keep;
+  logic [LAST_BYTES_W-1:0] last_bytes;
 
   logic beat_ready;
   logic beat_load;
@@ -66,6 +72,13 @@ module mlw_egress_serializer
   logic [PACE_FRACTION_W-1:0] pace_fraction;
   logic [PACE_FRACTION_W:0] pace_sum;
   logic [PACE_W-1:0] fetched_beats;
+
+  work_t sink_work;  // MAC work queued behind the stream, in 1/512 beat
+  work_t older_work;  // the part of it ahead of this frame
+  work_t work_drained;
+  work_t older_drained;
+  logic [LAST_BYTES_W+4:0] taken_bytes;
+  logic [WORK_W:0] work_sum;
 
   // FRAME SIZE
   assign frame_beats = beat_count_t'((frame_bytes + FRAME_BYTES_W'(BEAT_BYTES - 1)) >> TAIL_W);
@@ -160,18 +173,51 @@ module mlw_egress_serializer
       frame_beats_total <= '0;
       single_cell <= 1'b0;
       last_keep <= '0;
+      last_bytes <= '0;
     end else if (frame_start) begin
       frame_beats_total <= frame_beats;
       single_cell <= (frame_cells == frame_cells_t'(1));
       last_keep <= (tail_bytes == '0) ? '1 : BEAT_BYTES'((1 << tail_bytes) - 1);
+      last_bytes <= (tail_bytes == '0) ? LAST_BYTES_W'(BEAT_BYTES) : LAST_BYTES_W'(tail_bytes);
+    end
+  end
+
+  // SINK WORK
+  // A lower bound of the bytes and gaps that the sink still has to send, taking it to drain at
+  // exactly line rate whenever it holds any. The work already queued when a frame is dequeued
+  // delays the drain of that frame, so a port that turns over behind a full sink is not paced
+  // as if its sink were empty.
+  assign taken_bytes = !(m_axis_tvalid && m_axis_tready) ? '0
+      : m_axis_tlast ? (LAST_BYTES_W + 5)'(last_bytes) + (LAST_BYTES_W + 5)'(GAP_BYTES)
+      : (LAST_BYTES_W + 5)'(BEAT_BYTES);
+  assign work_drained = (sink_work > WORK_W'(PACE_STEP)) ? sink_work - WORK_W'(PACE_STEP) : '0;
+  assign older_drained = (older_work > WORK_W'(PACE_STEP)) ? older_work - WORK_W'(PACE_STEP) : '0;
+  assign work_sum = {1'b0, work_drained} + (WORK_W + 1)'(taken_bytes) * (WORK_W + 1)'(BYTE_UNITS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_work <= '0;
+    end else begin
+      sink_work <= work_sum[WORK_W] ? '1 : work_sum[WORK_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_work <= '0;
+    end else if (frame_start) begin
+      older_work <= work_drained;
+    end else begin
+      older_work <= older_drained;
     end
   end
 
   // LINE-RATE PACE
   // From the first beat on, pace_beats counts the beats that a line-rate sink with an eight-beat
-  // FIFO could have taken. A refill whose fetched beats lead that count by less than LATE_MARGIN
-  // is flagged late, and the read-slot arbiter serves it ahead of first cells. A sink that takes
-  // beats faster than line rate keeps its port ahead of the pace, so its refills stay plain.
+  // FIFO could have taken. It stands still until the sink work queued ahead of the frame has
+  // drained. A refill whose fetched beats lead that count by less than LATE_MARGIN is flagged
+  // late, and the read-slot arbiter serves it ahead of first cells. A sink that takes beats
+  // faster than line rate keeps its port ahead of the pace, so its refills stay plain.
   assign pace_sum = {1'b0, pace_fraction} + (PACE_FRACTION_W + 1)'(PACE_STEP);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,7 +227,7 @@ module mlw_egress_serializer
     end else if (frame_start) begin
       pace_fraction <= '0;
       pace_beats <= PACE_W'(SINK_BEATS);
-    end else if (started && (pace_beats != '1)) begin
+    end else if (started && (older_work == '0) && (pace_beats != '1)) begin
       pace_fraction <= pace_sum[PACE_FRACTION_W-1:0];
       if (pace_sum[PACE_FRACTION_W]) begin
         pace_beats <= pace_beats + 1'b1;

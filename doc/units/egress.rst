@@ -18,8 +18,9 @@ scheduler        DRR turn, one 17-bit deficit per lower class, the pending choic
 cursor           frame id, cells left to read, next cell id and whether it is known,
                  first-two-cells count
 prefetch         two 512-bit cells, slot pointers, held cells, held plus in-flight cells
-serializer       beats left, beat index, started flag, last-beat tkeep, line-rate pace,
-                 output beat register
+serializer       beats left, beat index, started flag, last-beat tkeep and byte count,
+                 line-rate pace, sink work and the part of it ahead of the frame, output
+                 beat register
 ================ =========================================================================
 
 A port in ``PORT_CHOOSE`` requests whenever it has a choice and ``egress_pause`` is low. It also
@@ -89,10 +90,33 @@ line-rate time for one turn of the round robin plus the five-cycle read path (de
 register, prefetch slot, output beat). A port whose sink takes beats faster than line rate stays
 ahead of the pace, so its refills stay in the lowest level.
 
+The pace of a new frame does not grow until the sink has had time to send what it already held
+when the frame was dequeued. Each port keeps a lower bound of that work (``sink_work``) in units of
+1/512 beat time:
+
+* every accepted beat adds its bytes (64 units per byte), and a tlast beat adds another 20 bytes
+  for the preamble and inter-frame gap;
+* 125 units drain in every cycle in which the count is above zero, which is the fastest a 1 Gb/s
+  MAC can send;
+* the count saturates at 32 beats.
+
+The dequeue answer copies the count into ``older_work``, which drains at the same rate, and the
+pace stands still while ``older_work`` is above zero. A MAC that drains at 1 Gb/s and keeps the
+20-byte gap cannot need the new frame's beats sooner than this pace says, and a slower or fuller one
+needs them later, so the late flag stays safe for any such sink. The model needs no signal from the
+sink beyond tready.
+
 We added the late level because the first unit runs showed the two-level order was not enough. When
 all 16 ports start frames together, 30 first-cell reads can sit ahead of a refill. The refill of a
 frame's third cell then misses the eight-beat sink by a few cycles, and tvalid drops inside the
 frame.
+
+We added the sink work because the late level alone cost line rate when many ports turned over
+together. The pace used to start at the first beat as if the sink were empty, so the third-cell
+refill of a port that started early was flagged late about 12 cycles after its first beat. Behind
+a full sink that refill is not needed until about 70 cycles after the first beat. These refills
+took the read slot from the ports still waiting for their first cells, and in ``egress_turnover``
+the last of them reached its first beat 44 to 49 cycles after its tlast.
 
 Prefetch and serializer
 -----------------------
@@ -134,16 +158,19 @@ side. Choice-to-first-beat runs from the cycle the dequeue arbiter grants the po
 first beat has tvalid high. Tlast-to-first-beat is measured only when the next frame was already
 queued and the port was not paused. The table gives V16 figures from seeds 1 to 10 unless marked.
 
-===================================== ================= ========== =========
-measurement                           test              mean       max
-===================================== ================= ========== =========
-choice to first beat, small build     egress_line_rate  8.6        12
-choice to first beat                  egress_line_rate  9.7        27
-tlast to next first beat              egress_line_rate  9.7        22
-tlast to next first beat              egress_burst      17.0       27
-protected frame, E to first beat      egress_priority   n/a        11
-protected frame, E to first beat      egress_line_rate  n/a        19
-===================================== ================= ========== =========
+===================================== ====================== ========== =========
+measurement                           test                   mean       max
+===================================== ====================== ========== =========
+choice to first beat, small build     egress_line_rate       8.6        11
+choice to first beat                  egress_line_rate       9.6        27
+tlast to next first beat              egress_line_rate       9.6        22
+tlast to next first beat              egress_burst           17.0       27
+tlast to next first beat              egress_turnover        27.6       40
+tlast to next first beat              egress_turnover_mixed  17.8       40
+protected frame, E to first beat      egress_priority        n/a        11
+protected frame, E to first beat      egress_line_rate       n/a        18
+protected frame, E to first beat      egress_turnover        n/a        9
+===================================== ====================== ========== =========
 
 Without contention, a frame of two or more cells reaches its first beat 9 cycles after the tlast
 of the previous frame. The path is choice and grant in the tlast cycle, then the dequeue, the
@@ -161,6 +188,34 @@ manager takes one dequeue per cycle and the buffer one read per cycle. If k port
 same cycle, the last of them needs about 2k + 5 cycles, 37 for 16 ports. The gap stays inside what
 the eight-beat sink covers (8 beats plus the preamble and gap, about 43 cycles), so line rate still
 holds.
+
+``egress_turnover`` and ``egress_turnover_mixed`` hold every port at its tlast beat until all
+ports show one, then let all of them take it in the same cycle. A protected-class frame is queued
+on one port before each release. In alternate rounds the held MAC models stop at seven beats, which
+is where a line-rate sink stands at a turnover, or drain empty, which makes the sink take the next
+frame's first eight beats at once. ``egress_turnover`` sends 384-byte frames only, so the ports stay
+in step after a release and turn over again within a few cycles of each other. Over seeds 1 to 10:
+
+================================== ========================= ========================
+figure (V16, cycles)               egress_turnover           egress_turnover_mixed
+================================== ========================= ========================
+worst gap, without the sink work   40 to 49, 5 seeds fail    40
+worst gap, with the sink work      37 to 40                  40
+slowest port per release, mean     37.0                      37.8 to 38.7
+protected frame after a release    9                         9
+================================== ========================= ========================
+
+The slowest port after a common release waits the 2k + 5 cycles given above (37 for 16 ports), a
+few cycles more when a refill of a port that started early runs late meanwhile. Without the sink
+work, the gaps past 43 cycles came at the turnovers that followed a release, where the ports were
+still in step but their sinks were full. On the tests' own seeds V8 waits at most 21 cycles and the
+small build 15.
+
+The bound of 43 cycles is not met in every case. With a 5% chance per cycle of an avoided bank,
+``egress_turnover_mixed`` reached 44 to 49 cycles on seeds 1 to 4, in rounds where the sinks had
+drained empty. Ports whose dequeue answer comes just after the round-robin pointer has passed wait
+a whole turn for their first cells, and the refills of the ports that started first are then
+flagged late, correctly for an empty sink, and go ahead of their second cells.
 
 We tried two other orders among the first two cells of frames: second cells ahead of first cells,
 which finishes ports one after the other, and first cells ahead of second cells. On the design
@@ -192,6 +247,10 @@ egress_line_rate        eight-beat MAC sinks at 1 Gb/s; tvalid never low inside 
 egress_pause            frequent pause toggles, heavy pushouts and cancellations
 egress_reset            three resets under traffic, with traffic again from the first cycle
 egress_burst            synchronized turnover of all ports, tlast to next first beat within 24
+egress_turnover         every port takes its tlast beat in the same cycle behind 384-byte
+                        frames, with MAC sinks and a queued protected frame; every gap within
+                        43 cycles, the protected frame within 64 cycles of E, no underrun
+egress_turnover_mixed   as egress_turnover with frames of 129 to 2,048 bytes
 ======================= ====================================================================
 
 Every test checks frames byte for byte against the dequeue answers of its port, frame order per
