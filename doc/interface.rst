@@ -108,20 +108,24 @@ mixed. tkeep is all ones on every beat but the last, whose tkeep has the form ``
 bytes outside tkeep are undefined.
 
 The egress port is meant to feed a MAC that drains at 1 Gb/s from a transmit FIFO of at least eight
-beats. With such a sink, which takes no more than eight beats ahead of its drain, tvalid stays high
-from the first beat to tlast on every cycle in which tready is high, so the MAC never runs empty
-inside a frame. A sink with a deeper FIFO may take beats faster than that and can then see tvalid low
-inside a frame. From its first beat on, every frame is delivered at no less than 1 Gb/s, so such a
-sink does not run empty inside a frame either. Line rate on a port holds with the eight-beat FIFO.
-When the next frame is already queued, the time from a frame's tlast to the next frame's first beat
-is about 9 cycles on a port that turns over alone. A port needs one dequeue and two cell reads
-before its first beat, and the block makes one dequeue and one cell read per cycle. When k ports
-turn over in the same cycle, the last of them therefore waits about 2k + 5 cycles (37 cycles for
-16 ports), and the gap stays within 24 cycles while about nine ports or fewer turn over together.
-A protected-class frame goes ahead of the other ports' frames in both, so it waits only for other
-protected-class frames and for refills that would otherwise run late. Eight beats of FIFO and the
-preamble and inter-frame gap that the MAC sends after every frame cover 43 cycles, so the longest
-gap does not cost line rate.
+beats and sends at least 20 bytes of preamble and inter-frame gap between frames. With such a sink,
+which takes no more than eight beats ahead of its drain, tvalid stays high from the first beat to
+tlast on every cycle in which tready is high, so the MAC never runs empty inside a frame. A sink
+with a deeper FIFO may take beats faster than that and can then see tvalid low inside a frame. Every
+beat is still delivered before a MAC that drains at 1 Gb/s behind the beats and gaps it has already
+taken could need it, so such a sink does not run empty inside a frame either. Line rate on a port
+holds with the eight-beat FIFO.
+
+When the next frame is already queued and ``egress_pause[p]`` is low, the next frame's first beat
+has tvalid high at most 43 cycles after the tlast beat of the previous frame is accepted. This is
+the time that eight beats and 20 bytes of preamble and gap take at 1 Gb/s (672 ns), so a full
+eight-beat sink covers the gap and line rate holds. A port that turns over alone takes about 9
+cycles. A port needs one dequeue and two cell reads before its first beat, and the block makes one
+dequeue and one cell read per cycle, so when k ports turn over in the same cycle the last of them
+waits about 2k + 5 cycles (37 cycles for 16 ports). The gap stays within 24 cycles only while about
+nine ports or fewer turn over together. A protected-class frame goes ahead of the other ports'
+frames in both, so it waits only for other protected-class frames and for refills that would
+otherwise run late.
 
 ``egress_pause[p]`` stops port p from choosing a new frame. It never cuts a frame in progress. A
 frame that the port had already chosen when pause rose is sent in full.
