@@ -211,7 +211,16 @@ work, the gaps past 43 cycles came at the turnovers that followed a release, whe
 still in step but their sinks were full. On the tests' own seeds V8 waits at most 21 cycles and the
 small build 15.
 
-The bound of 43 cycles is not met in every case. With a 5% chance per cycle of an avoided bank,
+The bound of 43 cycles is not met in every case, and ``egress_turnover_protected`` fails (44 to 46
+cycles on seeds 1 to 5). There, half the ports pick up a short protected-class frame (64 to 512
+bytes) just after the common release. Those starts go ahead of every other start, their refills
+are flagged late soon after, and a short frame makes its port turn over a second time while the
+lower-class ports still wait for their first cells. The protected level is what the latency bound
+of the protected class needs, so we have not lowered it. A trial that served ports waiting more
+than NUM_PORTS / 2 cycles for their first cell ahead of fresh starts did not help this case and
+was not kept.
+
+With a 5% chance per cycle of an avoided bank,
 ``egress_turnover_mixed`` reached 44 to 49 cycles on seeds 1 to 4, in rounds where the sinks had
 drained empty. Ports whose dequeue answer comes just after the round-robin pointer has passed wait
 a whole turn for their first cells, and the refills of the ports that started first are then
@@ -227,31 +236,33 @@ after E went from 14 to 11 cycles.
 Tests
 -----
 
-======================= ====================================================================
-test                    what it covers
-======================= ====================================================================
-egress_smoke            short frames (1 to 300 bytes), ready sinks, protected frames at a rate
-egress_random           random sinks, pause, pushouts and cancelled dequeues, avoided bank,
-                        head refresh bubbles, multicast, frames of 1 to 2,048 bytes
-egress_drr              all lower classes backlogged with different quanta; the shares of any
-                        two classes differ by at most three rounds (bytes over quantum)
-egress_drr_rule         quanta of 2,048 to 3,072 bytes, frames mostly multiples of 512 bytes,
-                        lower-class backlogs switched on and off; every choice and the bytes
-                        per class against the DRR reference model
-egress_priority         protected frames into backlogged ports; no lower class chosen over an
-                        eligible protected frame, protected latency within 64 cycles of E,
-                        tlast to next first beat within 43 cycles (what the eight-beat sink
-                        covers)
-egress_line_rate        eight-beat MAC sinks at 1 Gb/s; tvalid never low inside a frame while
-                        tready is high, no underrun, tlast to next first beat within 24 cycles
-egress_pause            frequent pause toggles, heavy pushouts and cancellations
-egress_reset            three resets under traffic, with traffic again from the first cycle
-egress_burst            synchronized turnover of all ports, tlast to next first beat within 24
-egress_turnover         every port takes its tlast beat in the same cycle behind 384-byte
-                        frames, with MAC sinks and a queued protected frame; every gap within
-                        43 cycles, the protected frame within 64 cycles of E, no underrun
-egress_turnover_mixed   as egress_turnover with frames of 129 to 2,048 bytes
-======================= ====================================================================
+========================== ====================================================================
+test                       what it covers
+========================== ====================================================================
+egress_smoke               short frames (1 to 300 bytes), ready sinks, protected frames at a rate
+egress_random              random sinks, pause, pushouts and cancelled dequeues, avoided bank,
+                           head refresh bubbles, multicast, frames of 1 to 2,048 bytes
+egress_drr                 all lower classes backlogged with different quanta; the shares of any
+                           two classes differ by at most three rounds (bytes over quantum)
+egress_drr_rule            quanta of 2,048 to 3,072 bytes, frames mostly multiples of 512 bytes,
+                           lower-class backlogs switched on and off; every choice and the bytes
+                           per class against the DRR reference model
+egress_priority            protected frames into backlogged ports; no lower class chosen over an
+                           eligible protected frame, protected latency within 64 cycles of E,
+                           tlast to next first beat within 43 cycles (what the eight-beat sink
+                           covers)
+egress_line_rate           eight-beat MAC sinks at 1 Gb/s; tvalid never low inside a frame while
+                           tready is high, no underrun, tlast to next first beat within 24 cycles
+egress_pause               frequent pause toggles, heavy pushouts and cancellations
+egress_reset               three resets under traffic, with traffic again from the first cycle
+egress_burst               synchronized turnover of all ports, tlast to next first beat within 24
+egress_turnover            every port takes its tlast beat in the same cycle behind 384-byte
+                           frames, with MAC sinks and a queued protected frame; every gap within
+                           43 cycles, the protected frame within 64 cycles of E, no underrun
+egress_turnover_mixed      as egress_turnover with frames of 129 to 2,048 bytes
+egress_turnover_protected  as egress_turnover_mixed, and half the ports get a protected frame
+                           of 64 to 512 bytes two cycles after each release (fails, see above)
+========================== ====================================================================
 
 Every test checks frames byte for byte against the dequeue answers of its port, frame order per
 queue, releases against the reads of the behavioral buffer, that every cell is free after the

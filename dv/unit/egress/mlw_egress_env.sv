@@ -402,15 +402,13 @@ module mlw_egress_env
   endfunction
 
   // One unicast protected-class frame for the port, when its protected queue is empty
-  function automatic void make_protected_frame(int unsigned port);
-    int unsigned bytes;
+  function automatic void make_protected_frame(int unsigned port, int unsigned bytes);
     int frame;
     copy_t item;
     item.queue = queue_id_t'(queue_of(port, PROTECTED_CLASS));
     if (queued(item.queue) != 0) begin
       return;
     end
-    bytes = draw_bytes();
     frame = u_buffer.allocate_frame(bytes, next_uid, 1);
     if (frame < 0) begin
       return;
@@ -1012,7 +1010,17 @@ module mlw_egress_env
       if (scenario.turnover && !turnover_armed && cycle >= turnover_next) begin
         turnover_empty = (turnover_rounds % 2) == 1;
         turnover_armed = 1'b1;
-        make_protected_frame($urandom_range(NUM_PORTS - 1));
+        make_protected_frame($urandom_range(NUM_PORTS - 1), draw_bytes());
+      end
+
+      // Short protected frames just after the release make their ports turn over a second time
+      // while others still wait for their first cells.
+      if (scenario.turnover_protected && turnover_cycle >= 0 && cycle == turnover_cycle + 2) begin
+        int unsigned first;
+        first = $urandom_range(NUM_PORTS - 1);
+        for (int unsigned k = 0; k < NUM_PORTS / 2; k++) begin
+          make_protected_frame((first + 2 * k) % NUM_PORTS, $urandom_range(512, 64));
+        end
       end
       foreach (reset_at[r]) begin
         if (reset_at[r] == c) begin

@@ -35,6 +35,7 @@ package mlw_egress_tb_pkg;
     bit         check_protected;
     bit         check_drr;
     bit         turnover;             // every port held at tlast, then all released together
+    bit         turnover_protected;   // short protected frames for half the ports after a release
   } scenario_t;
 
   // One frame copy waiting for its append
@@ -103,6 +104,7 @@ package mlw_egress_tb_pkg;
     s.gap_bound = GAP_BOUND;
     s.check_protected = 1'b0;
     s.turnover = 1'b0;
+    s.turnover_protected = 1'b0;
     case (name)
       "egress_smoke": begin
         s.cycles = 4000;
@@ -183,6 +185,17 @@ package mlw_egress_tb_pkg;
         s.bubble_percent = 0;
         s.min_bytes = 129;
         s.turnover = 1'b1;
+        s.check_protected = 1'b1;
+        s.check_gap = 1'b1;
+        s.gap_bound = SINK_GAP_BOUND;
+      end
+      "egress_turnover_protected": begin
+        s.cycles = 40000;
+        s.sink_mode = SINK_MAC;
+        s.bubble_percent = 0;
+        s.min_bytes = 129;
+        s.turnover = 1'b1;
+        s.turnover_protected = 1'b1;
         s.check_protected = 1'b1;
         s.check_gap = 1'b1;
         s.gap_bound = SINK_GAP_BOUND;
