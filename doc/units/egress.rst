@@ -233,11 +233,11 @@ of the protected class needs, so we have not lowered it. A trial that served por
 than NUM_PORTS / 2 cycles for their first cell ahead of fresh starts did not help this case and
 was not kept.
 
-With a 5% chance per cycle of an avoided bank,
-``egress_turnover_mixed`` reached 44 to 49 cycles on seeds 1 to 4, in rounds where the sinks had
-drained empty. Ports whose dequeue answer comes just after the round-robin pointer has passed wait
-a whole turn for their first cells, and the refills of the ports that started first are then
-flagged late, correctly for an empty sink, and go ahead of their second cells.
+With a 5% chance per cycle of an avoided bank, ``egress_turnover_mixed`` reached 44 to 49 cycles
+on seeds 1 to 4. The sink work drains away while the ports are held, so after the release every
+port is paced as if its sink were empty. Ports whose dequeue answer comes just after the
+round-robin pointer has passed wait a whole turn for their first cells, and the refills of the
+ports that started first are then flagged late and go ahead of their second cells.
 
 We tried two other orders among the first two cells of frames: second cells ahead of first cells,
 which finishes ports one after the other, and first cells ahead of second cells. On the design
