@@ -48,8 +48,8 @@ Because every quantum is at least 2,048 bytes, a class that gets the turn always
 frame, so a choice never takes more than one cycle. The deficit stays below 2,048 plus the largest
 quantum, which fits in 17 bits.
 
-A queue that holds a frame always shows a valid head, also in the cycle after a removal, when the
-queue manager passes the new head straight from the entry RAM. A class with a frame is therefore
+A queue that holds a frame always shows a valid head, also in the cycle after a removal, because
+the queue manager moves the head's successor from flops into the head. A class with a frame is therefore
 always a candidate, and a lower-class frame is never committed while a protected frame is queued.
 
 Dequeue arbiter
