@@ -257,12 +257,15 @@ when it is dropped. A write in tail-drop mode sets two amounts:
   rest of a maximum frame (32 less its written cells) of every exempt frame in flight charged to q.
   A first cell that takes the tail-drop check needs shared free to cover the shortfall as well.
 
-The raises and shortfalls of several writes add up. They all return to zero in the cycle after
-every frame in flight at any of those writes has ended, and they are zero after reset. A write in
-pushout mode sets neither amount and does not extend the time they are kept. A raise at a full
-buffer can also leave free below held. Exemption then still holds only while free covers the frames
-in flight and the new frame, as stated under Every cell, so exempt frames on different queues never
-compete for the same free cells.
+The raises of several writes add up. The shortfall is kept per queue. A write to q replaces the
+shortfall that an earlier write left on q and never adds to it, and first cells use the sum of the
+shortfalls of all queues. Writing the same value to q again therefore changes that sum only by what
+the rest owed on q has changed since the earlier write. The raise and every shortfall return to zero
+in the cycle after every frame in flight at any of those writes has ended, and they are zero after
+reset. A write in pushout mode sets neither amount and does not extend the time they are kept.
+A raise at a full buffer can also leave free below held. Exemption then still holds only while free
+covers the frames in flight and the new frame, as stated under Every cell, so exempt frames on
+different queues never compete for the same free cells.
 
 For example, in V16 in tail-drop mode, free is 10 above held and port 3 has a frame in flight that
 is not exempt and has 10 cells still to come. Raising RESERVE[5] from 0 to 20 while used[5] is 0

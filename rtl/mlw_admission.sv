@@ -173,7 +173,8 @@ module mlw_admission
   logic [NUM_PORTS-1:0] guard_q;
   logic [DEMAND_W-1:0] demand_q;
   held_t raise_q;
-  held_t shortfall_q;
+  held_t shortfall_q;  // sum of queue_shortfall_q
+  owed_t [NUM_QUEUES-1:0] queue_shortfall_q;
 
   // RESERVE WRITE, ONE CYCLE LATER
   logic write_valid_d1_q;
@@ -545,14 +546,16 @@ module mlw_admission
   // TAIL-DROP ROOM
   // The rests of the frames in flight are kept as running totals, so no sum over ports is
   // formed in the slot cycle.
-  held_t shortfall_add;
+  owed_t shortfall_add;
   held_t shortfall_now;
   held_t write_unused_d1;
 
   assign write_unused_d1 = unused_reserve(write_value_d1_q, write_used_d1_q);
-  assign shortfall_add = (tail_write_d1_q && HELD_W'(write_owed_d1_q) > write_unused_d1) ?
-      HELD_W'(write_owed_d1_q) - write_unused_d1 : '0;
-  assign shortfall_now = add_saturated(shortfall_q, shortfall_add);
+  assign shortfall_add = (HELD_W'(write_owed_d1_q) > write_unused_d1) ?
+      owed_t'(HELD_W'(write_owed_d1_q) - write_unused_d1) : '0;
+  assign shortfall_now = tail_write_d1_q ?
+      shortfall_q - HELD_W'(queue_shortfall_q[write_queue_d1_q]) + HELD_W'(shortfall_add) :
+      shortfall_q;
   assign tail_need = add_saturated(
       shortfall_now, HELD_W'(shared_rest_q) + HELD_W'(MAX_FRAME_CELLS)
   );
@@ -798,6 +801,24 @@ module mlw_admission
       guard_q <= guard_next;
       raise_q <= (guard_next == '0) ? '0 : add_saturated(raise_q, tail_write ? raise_add : '0);
       shortfall_q <= (guard_next == '0) ? '0 : shortfall_now;
+    end
+  end
+
+  // A write replaces the shortfall of its own queue, so writing one queue again never counts
+  // the same owed cells twice.
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_shortfall
+    logic replaced;
+
+    assign replaced = tail_write_d1_q && (write_queue_d1_q == queue_index_t'(queue));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_shortfall_q[queue] <= '0;
+      end else if (guard_next == '0) begin
+        queue_shortfall_q[queue] <= '0;
+      end else if (replaced) begin
+        queue_shortfall_q[queue] <= shortfall_add;
+      end
     end
   end
 

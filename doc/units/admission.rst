@@ -155,13 +155,20 @@ A write in tail-drop mode must not cut a frame already admitted. The engine keep
 * the raise, the sum of the increases of ``held_cells`` caused by those writes. A later cell that is
   not charged is written while ``free + raise > held_cells``, so a non-exempt frame in flight still
   finds the shared cells it was admitted on;
-* the shortfall, the sum over those writes of ``max(0, owed - max(0, reserve - used))`` for the
-  written queue, where owed is ``reserved_rest``. It is added to the tail-drop need and to the
-  exempt test, so new frames leave those cells to the exempt frames that were owed them.
+* the shortfall, ``max(0, owed - max(0, reserve - used))`` for the written queue, where owed is
+  ``reserved_rest``. Each queue keeps its own value in ``queue_shortfall_q``, and a write replaces
+  the value of its queue. The sum over the queues is kept as the running total ``shortfall_q``. It
+  is added to the tail-drop need and to the exempt test, so new frames leave those cells to the
+  exempt frames that were owed them.
 
 ``used`` and ``reserved_rest`` of the written queue change with the slot of the same cycle, so we
-register them after the cycle's events together with the new value, and the shortfall is added in
-the next cycle. The first cell decided in that cycle sees ``shortfall_q`` plus this addition.
+register them after the cycle's events together with the new value, and the shortfall is formed in
+the next cycle. The first cell decided in that cycle sees ``shortfall_q`` with the old value of the
+written queue taken out and the new one added.
+
+Before the shortfall was kept per queue, each write added its shortfall to one total. A queue
+written again while its exempt frames were in flight then counted the same owed cells twice, and
+new frames could be refused for as long as the writes kept coming.
 
 A raise at a full buffer can leave free below ``held_cells``. The reserves are then not backed by
 free cells, and exempt frames on different queues could compete for the same free cells. So a frame
@@ -172,8 +179,9 @@ and ``free >= held + shared_rest``, so it changes nothing there. We first tested
 instead, but that refuses an in-reserve protected-class frame whenever a raise on another queue
 leaves held above free, although its own reserve is untouched.
 
-The raise and shortfall saturate at all ones, which a long series of writes while one frame stays
-in flight could otherwise wrap.
+The raise saturates at all ones, which a long series of writes while one frame stays in flight
+could otherwise wrap. The shortfall needs no saturation, because no queue holds more than the
+rests of NUM_PORTS frames.
 
 Headroom
 --------
@@ -300,9 +308,9 @@ Checker
 -------
 
 ``mlw_admission_checker`` is bound into every instance. It checks exactly one of write and drop
-while the slot is valid and neither otherwise, drop on error cells, the three running totals
+while the slot is valid and neither otherwise, drop on error cells, the four running totals
 against the full sums (held cells and ``owed_total`` in the same cycle, held entries one cycle
-late), both status registers against
+late, and the shortfall total against the per-queue shortfalls), both status registers against
 the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
 first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
@@ -330,24 +338,26 @@ values, and a test that wants other values writes them before any traffic.
 In the small build a maximum frame (32 cells) is the whole buffer, so tail-drop mode admits no frame
 and a reserve of one cell never makes a frame exempt. The tail-drop tests there only reach refusals.
 
-================= ==========================================================================
-test              target
-================= ==========================================================================
-refusal           first-cell refusal by class limit, by entries and by replicator slots
-reserve           charged cells, charge records, a reserve used up inside a frame
-write_rule        first cells refused on shared free, frames cut, enable toggled
-tail_drop         tail-drop refusals with no reserves, and no admitted frame cut
-tail_drop_reserve tail drop with the protected reserves, and no admitted frame cut
-tail_drop_full    tail drop with maximum frames only, half of them protected, and reserve owed to
-                  an exempt frame taken by another frame (V16 and V8)
-pushout           issue, done and cancelled responses (dequeue meets pushout), retired promises
-max               Max moved by append, runner-up and scan, runner-up changes, quiet windows
-reserve_rewrite   RESERVE written on the queue appended or dequeued in the same cycle
-reserve_raise     tail drop near a full buffer, reserves of other classes raised by up to
-                  NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
-                  admitted frame cut (V16 and V8)
-reserve_cut       tail drop near a full buffer, protected-class reserves of 64 lowered with
-                  exempt frames in flight, first cells refused for the shortfall, exempt frames
-                  continued past their cut reserve, and no admitted frame cut (V16 and V8)
-random            everything at once, with a reset in the middle
-================= ==========================================================================
+=================== ==========================================================================
+test                target
+=================== ==========================================================================
+refusal             first-cell refusal by class limit, by entries and by replicator slots
+reserve             charged cells, charge records, a reserve used up inside a frame
+write_rule          first cells refused on shared free, frames cut, enable toggled
+tail_drop           tail-drop refusals with no reserves, and no admitted frame cut
+tail_drop_reserve   tail drop with the protected reserves, and no admitted frame cut
+tail_drop_full      tail drop with maximum frames only, half of them protected, and reserve owed to
+                    an exempt frame taken by another frame (V16 and V8)
+pushout             issue, done and cancelled responses (dequeue meets pushout), retired promises
+max                 Max moved by append, runner-up and scan, runner-up changes, quiet windows
+reserve_rewrite     RESERVE written on the queue appended or dequeued in the same cycle
+reserve_raise       tail drop near a full buffer, reserves of other classes raised by up to
+                    NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
+                    admitted frame cut (V16 and V8)
+reserve_cut         tail drop near a full buffer, protected-class reserves of 64 lowered with
+                    exempt frames in flight, first cells refused for the shortfall, exempt frames
+                    continued past their cut reserve, and no admitted frame cut (V16 and V8)
+reserve_cut_repeat  as reserve_cut, with the last cut queue written again, mostly with the value it
+                    holds, while its shortfall is kept (V16 and V8)
+random              everything at once, with a reset in the middle
+=================== ==========================================================================

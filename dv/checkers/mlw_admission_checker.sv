@@ -58,7 +58,9 @@ module mlw_admission_checker
     input count_t promised_cells,
     input logic [HELD_W-1:0] held_cells_q,
     input logic [HELD_W-1:0] held_entries_q,
-    input logic [OWED_W-1:0] owed_total_q
+    input logic [OWED_W-1:0] owed_total_q,
+    input logic [HELD_W-1:0] shortfall_q,
+    input logic [NUM_QUEUES-1:0][OWED_W-1:0] queue_shortfall_q
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -69,6 +71,7 @@ module mlw_admission_checker
   int unsigned held_cells_now;
   int unsigned held_entries_now;
   int unsigned owed_total_now;
+  int unsigned shortfall_now;
   int unsigned key_now[NUM_QUEUES];
   int unsigned key_largest;
   logic keys_changed;
@@ -173,6 +176,16 @@ module mlw_admission_checker
 
   a_owed_total :
   assert property (@(posedge clk) disable iff (!rst_n) int'(owed_total_q) == owed_total_now);
+
+  always_comb begin
+    shortfall_now = 0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      shortfall_now += int'(queue_shortfall_q[queue]);
+    end
+  end
+
+  a_shortfall_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(shortfall_q) == shortfall_now);
 
   // Removals seen in one cycle are on different queues.
   a_removals_distinct :
@@ -368,5 +381,7 @@ bind mlw_admission mlw_admission_checker #(
     .promised_cells                (promised_cells),
     .held_cells_q                  (held_cells_q),
     .held_entries_q                (held_entries_q),
-    .owed_total_q                  (owed_total_q)
+    .owed_total_q                  (owed_total_q),
+    .shortfall_q                   (shortfall_q),
+    .queue_shortfall_q             (queue_shortfall_q)
 );

@@ -135,6 +135,7 @@ module mlw_admission_env
   bit reserve_meets_update;
   bit reserve_raise_only;
   bit reserve_cut_only;
+  int reserve_repeat_percent;
   int limit_min;
   int limit_max;
   int entry_pool;
@@ -204,6 +205,7 @@ module mlw_admission_env
   int reserve[NUM_QUEUES];
   int write_queue;
   int write_value;
+  int last_cut_queue;
   int configure_queue[$];
   int configure_value[$];
   bit pushout_enable;
@@ -261,6 +263,7 @@ module mlw_admission_env
     reserve_meets_update = 0;
     reserve_raise_only = 0;
     reserve_cut_only = 0;
+    reserve_repeat_percent = 0;
     limit_min = NUM_CELLS / 4;
     limit_max = NUM_CELLS;
     entry_pool = NUM_CELLS;
@@ -368,10 +371,14 @@ module mlw_admission_env
         frame_cells_min = 16;
         preload_cells = NUM_CELLS - NUM_CELLS / 4;
       end
-      "reserve_cut": begin
+      "reserve_cut", "reserve_cut_repeat": begin
         pushout_enable_start = 0;
         reserve_write_percent = 4;
         reserve_cut_only = 1;
+        if (test_name.substr(0, 17) == "reserve_cut_repeat") begin
+          reserve_write_percent  = 8;
+          reserve_repeat_percent = 70;
+        end
         reserve_start = 64;
         reserve_min = 0;
         reserve_max = 64;
@@ -459,6 +466,7 @@ module mlw_admission_env
     // RESERVE starts at its reset values, and the test's values are written before any traffic.
     configure_queue.delete();
     configure_value.delete();
+    last_cut_queue = -1;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       int wanted = (queue % NUM_CLASSES == PROTECTED) ?
           ((reserve_start > 0) ? reserve_start : protected_reserve) : 0;
@@ -634,6 +642,12 @@ module mlw_admission_env
         write_queue = write_queue - write_queue % NUM_CLASSES + PROTECTED;
         write_value = chance(30) ? reserve_start : $urandom_range(reserve[write_queue], 0);
       end
+      // write the last cut queue again, mostly with the value it already holds
+      if (reserve_repeat_percent > 0 && last_cut_queue >= 0 && chance(reserve_repeat_percent)) begin
+        write_queue = last_cut_queue;
+        write_value = chance(80) ? reserve[write_queue] : $urandom_range(reserve[write_queue], 0);
+      end
+      if (reserve_cut_only && write_value < reserve[write_queue]) last_cut_queue = write_queue;
     end
     csr_admission_reserve_valid = write_queue >= 0;
     csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
@@ -884,7 +898,8 @@ module mlw_admission_env
     $display("  raises in flight %0d, cells from a raise %0d, shortfalls %0d, refused by one %0d,",
              model.count_raise_writes, model.count_raise_used, model.count_shortfall_writes,
              model.count_shortfall_refused);
-    $display("  exempt cells past a cut reserve %0d", model.count_kept_used);
+    $display("  exempt cells past a cut reserve %0d, shortfalls replaced %0d",
+             model.count_kept_used, model.count_shortfall_replaced);
     case (kind)
       "refusal": begin
         if (model.count_refused_limit == 0) missing = "limit refusal";
@@ -930,8 +945,11 @@ module mlw_admission_env
         if (model.count_tail_refused == 0) missing = "tail-drop refusal";
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
       end
-      "reserve_cut": begin
+      "reserve_cut", "reserve_cut_repeat": begin
         if (model.count_shortfall_writes == 0) missing = "reserve cut below an owed rest";
+        if (kind == "reserve_cut_repeat" && model.count_shortfall_replaced == 0) begin
+          missing = "queue written again while its shortfall is kept";
+        end
         if (model.count_shortfall_refused == 0) missing = "first cell refused for a shortfall";
         if (model.count_kept_used == 0) missing = "exempt frame continued past a cut reserve";
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");

@@ -104,8 +104,9 @@ class mlw_admission_model #(
   bit guard[NUM_PORTS];
   bit kept[NUM_PORTS];  // exempt frames in flight when their charge queue was written
   int raise;
-  int shortfall;
+  int shortfall[NUM_QUEUES];
   int shortfall_pending;
+  int shortfall_pending_queue;  // -1: no tail-drop write in the last cycle
   int demand;
   bit request_valid;
   int request_queue;
@@ -176,6 +177,7 @@ class mlw_admission_model #(
   int count_kept_used;
   int count_shortfall_writes;
   int count_shortfall_refused;
+  int count_shortfall_replaced;
 
   function new();
     reset();
@@ -208,8 +210,9 @@ class mlw_admission_model #(
     foreach (guard[port]) guard[port] = 0;
     foreach (kept[port]) kept[port] = 0;
     raise = 0;
-    shortfall = 0;
+    foreach (shortfall[queue]) shortfall[queue] = 0;
     shortfall_pending = 0;
+    shortfall_pending_queue = -1;
     demand = 0;
     request_valid = 0;
     request_queue = 0;
@@ -284,8 +287,12 @@ class mlw_admission_model #(
     free_entries = positive(queue_free_entries - total_pending_frames);
     shared_free = positive(free_cells - held_cells_now);
     shared_entries = positive(free_entries - held_entries_bound);
-    shortfall_now = shortfall + shortfall_pending;
-    expect_held_cells = saturate(held_cells_history[1]);
+    // a tail-drop write replaces the shortfall of its queue
+    shortfall_now = 0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      shortfall_now += (queue == shortfall_pending_queue) ? shortfall_pending : shortfall[queue];
+    end
+    expect_held_cells   = saturate(held_cells_history[1]);
     expect_held_entries = saturate(held_entries_history[1]);
 
     if (EXACT_VICTIM) begin
@@ -641,12 +648,16 @@ class mlw_admission_model #(
         any |= guard[other];
       end
       raise = any ? raise + (tail_write ? raise_add : 0) : 0;
-      shortfall = any ? shortfall_now : 0;
+      if (shortfall_pending_queue >= 0) shortfall[shortfall_pending_queue] = shortfall_pending;
+      if (!any) foreach (shortfall[queue]) shortfall[queue] = 0;
       shortfall_pending = 0;
+      shortfall_pending_queue = -1;
       count_raise_writes += tail_write && any && raise_add > 0;
       if (tail_write) begin
         int queue = reserve_write_queue;
         int owed = 0;
+        count_shortfall_replaced += shortfall[queue] > 0;
+        shortfall_pending_queue = queue;
         for (int other = 0; other < NUM_PORTS; other++) begin
           if (frame_active[other] && frame_exempt[other] && frame_charge_queue[other] == queue) begin
             owed += rest_of(other);
