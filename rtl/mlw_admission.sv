@@ -125,10 +125,6 @@ module mlw_admission
     return queue_index_t'(port * NUM_CLASSES) + queue_index_t'(class_index);
   endfunction
 
-  function automatic port_index_t port_of(queue_index_t queue);
-    return port_index_t'(queue >> CLASS_INDEX_W);
-  endfunction
-
   function automatic rank_t ones(logic [NUM_PORTS-1:0] mask);
     rank_t total;
     total = '0;
@@ -166,7 +162,7 @@ module mlw_admission
   held_t held_cells_d2_q;
   held_t held_entries_q;
   held_t held_entries_d1_q;
-  rank_t entries_taken_d1_q;
+  logic [NUM_PORTS-1:0] entries_taken_d1_q;  // copies taken inside their entry reserve
   rank_t entries_given_d1_q;
   rank_t entries_returned_d1_q;
   rank_t entries_returned_d2_q;
@@ -191,16 +187,12 @@ module mlw_admission
   count_t max_key;
   logic max_key_positive;
 
-  // SLOT COLUMN
-  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] length_by_port;
-  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] frames_by_port;
-  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] reserve_by_port;
-  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pending_by_port;
-  count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] used_by_port;
-  pending_frames_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] pending_frames_by_port;
-  owed_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] owed_by_port;
-  count_t [NUM_PORTS-1:0] column_used;
-  count_t [NUM_PORTS-1:0] column_reserve;
+  // QUEUE TESTS
+  logic [NUM_QUEUES-1:0] queue_at_limit;
+  logic [NUM_QUEUES-1:0] queue_entry_reserved;
+  logic [NUM_QUEUES-1:0] queue_entry_within;
+  logic [NUM_QUEUES-1:0] queue_open;
+  logic [NUM_QUEUES-1:0] queue_room;
 
   // POOLS
   count_t free_entries;
@@ -215,8 +207,10 @@ module mlw_admission
   slot_cell_t slot_cell;
   port_index_t slot_port;
   class_index_t cell_class;
+  logic [NUM_CLASSES-1:0] class_select;
   frame_state_t slot_frame;
-  port_index_t charge_port;
+  logic [NUM_PORTS-1:0] charge_select;  // lowest accepted port of a first cell
+  logic [NUM_QUEUES-1:0] charge_hit;
   logic [NUM_PORTS-1:0] requested;
   logic [NUM_PORTS-1:0] at_limit;
   logic [NUM_PORTS-1:0] entry_reserved;
@@ -250,26 +244,29 @@ module mlw_admission
   queue_index_t free_queue;
   frame_cells_t cells_freed;
   logic cell_charged;
+  logic slot_fired;
   frame_cells_t rest_before;
-  frame_cells_t rest_after;
+  frame_cells_t rest_owed_after;  // exempt frame: 32 less its written cells
+  frame_cells_t rest_shared_after;  // other frame, before this cell's charge
   logic rest_after_valid;
   logic owed_leaving;
   logic owed_entering;
   logic reserve_write;
   logic tail_write;
   queue_index_t write_queue;
+  logic write_charge_hit;  // the slot charges the queue being written
 
   assign slot_cell = ingress_admission_cell_s1;
   assign slot_port = slot_cell.port[PORT_INDEX_W-1:0];
   assign cell_class = slot_cell.class_id[CLASS_INDEX_W-1:0];
   assign slot_frame = frame_q[slot_port];
-  assign charge_port = port_of(slot_frame.charge_queue);
   assign append_queue = replicator_queue_append_queue[QUEUE_INDEX_W-1:0];
   assign free_queue = queue_admission_free_record.charge.target[QUEUE_INDEX_W-1:0];
   assign cells_freed = queue_admission_free_valid ? queue_admission_free_record.charge.cells : '0;
   assign reserve_write = csr_admission_reserve_valid;
   assign tail_write = reserve_write && !csr_pushout_enable;
   assign write_queue = csr_admission_reserve_queue[QUEUE_INDEX_W-1:0];
+  assign slot_fired = ingress_admission_valid_s1 && ingress_admission_fire_s1;
 
   // QUEUE KEYS
   // key = len - reserve when the head frame can leave without taking the queue below its reserve.
@@ -325,40 +322,40 @@ module mlw_admission
   assign max_key = queue_key[max_queue];
   assign max_key_positive = (max_key != '0);
 
+  // QUEUE TESTS
+  // The tests of every queue are formed in parallel from flops, and the slot selects the bits of its
+  // class. Selecting the counters first put the class decode ahead of the adders in the slot path.
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_test
+    logic [COUNT_W:0] occupancy;
+    amount_t consumed;
+    logic [COUNT_W+1:0] room_needed;
+
+    assign occupancy = {1'b0, queue_length[queue]} + {1'b0, pending_q[queue]};
+    assign consumed = {1'b0, queue_frames[queue]} + amount_t'(pending_frames_q[queue]);
+    assign room_needed = (COUNT_W + 2)'(used_q[queue]) + (COUNT_W + 2)'(reserved_rest_q[queue]) +
+        (COUNT_W + 2)'(MAX_FRAME_CELLS);
+
+    assign queue_at_limit[queue] = occupancy >= {1'b0, csr_class_limit[queue%NUM_CLASSES]};
+    assign queue_entry_reserved[queue] = consumed < {1'b0, csr_reserve[queue]};
+    assign queue_entry_within[queue] = consumed <= {1'b0, csr_reserve[queue]};
+    assign queue_open[queue] = used_q[queue] < csr_reserve[queue];
+    assign queue_room[queue] = room_needed <= (COUNT_W + 2)'(csr_reserve[queue]);
+  end
+
   // SLOT COLUMN
   // The slot reads the queues of the cell's class on every port. A later cell carries the class of
   // its frame, so the column also holds the charge queue of the frame in flight.
-  assign length_by_port = queue_length;
-  assign frames_by_port = queue_frames;
-  assign reserve_by_port = csr_reserve;
-  assign pending_by_port = pending_q;
-  assign used_by_port = used_q;
-  assign pending_frames_by_port = pending_frames_q;
-  assign owed_by_port = reserved_rest_q;
-
   always_comb begin
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      class_select[class_index] = (cell_class == class_index_t'(class_index));
+    end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      logic [COUNT_W:0] occupancy;
-      amount_t consumed;
-      logic [COUNT_W+1:0] room_needed;
-      count_t owed;
-      count_t reserve;
-      reserve = reserve_by_port[port][cell_class];
-      owed = count_t'(owed_by_port[port][cell_class]);
-      column_used[port] = used_by_port[port][cell_class];
-      column_reserve[port] = reserve;
-      occupancy = {1'b0, length_by_port[port][cell_class]} +
-          {1'b0, pending_by_port[port][cell_class]};
-      consumed = {1'b0, frames_by_port[port][cell_class]} +
-          amount_t'(pending_frames_by_port[port][cell_class]);
-      room_needed = (COUNT_W + 2)'(column_used[port]) + (COUNT_W + 2)'(owed) +
-          (COUNT_W + 2)'(MAX_FRAME_CELLS);
       requested[port] = slot_cell.destinations[port];
-      at_limit[port] = occupancy >= {1'b0, csr_class_limit[cell_class]};
-      entry_reserved[port] = consumed < {1'b0, reserve};
-      entry_within[port] = consumed <= {1'b0, reserve};
-      copy_open[port] = column_used[port] < reserve;
-      copy_room[port] = room_needed <= (COUNT_W + 2)'(reserve);
+      at_limit[port] = |(queue_at_limit[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
+      entry_reserved[port] = |(queue_entry_reserved[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
+      entry_within[port] = |(queue_entry_within[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
+      copy_open[port] = |(queue_open[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
+      copy_room[port] = |(queue_room[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
     end
   end
 
@@ -401,10 +398,10 @@ module mlw_admission
   assign raise_add = (write_unused_new > write_unused_old) ? write_unused_new - write_unused_old :
       '0;
 
-  assign release_used = {1'b0, column_used[charge_port]} -
+  assign release_used = {1'b0, used_q[slot_frame.charge_queue]} -
       ((free_queue == slot_frame.charge_queue) ? amount_t'(cells_freed) : '0);
   assign release_reserve = (reserve_write && write_queue == slot_frame.charge_queue) ?
-      csr_admission_reserve_value : column_reserve[charge_port];
+      csr_admission_reserve_value : csr_reserve[slot_frame.charge_queue];
   assign release_unused_old = unused_reserve(release_reserve, release_used);
   assign release_unused_new = unused_reserve(
       release_reserve, release_used - amount_t'(slot_frame.charged)
@@ -413,11 +410,19 @@ module mlw_admission
 
   // A cell is charged only below the reserve, so it lowers held by one, unless a RESERVE write
   // to the same queue in this cycle leaves it at or above the new reserve.
-  assign charge_lands = !(reserve_write && write_queue == frame_charge_queue) ||
+  assign charge_lands = !(reserve_write && write_charge_hit) ||
       (write_used_mid < {1'b0, csr_admission_reserve_value});
 
-  assign held_cells_next = held_cells_q + free_delta + write_delta +
-      (frame_released ? release_delta : '0) - held_t'(cell_charged && charge_lands);
+  // The sums for a release and a charge are formed ahead of the slot decision, which only selects.
+  held_t held_cells_base;
+  held_t held_cells_released;
+  held_t held_cells_charged;
+
+  assign held_cells_base = held_cells_q + free_delta + write_delta;
+  assign held_cells_released = held_cells_base + release_delta;
+  assign held_cells_charged = held_cells_base - held_t'(charge_lands);
+  assign held_cells_next = frame_released ? held_cells_released :
+      cell_charged ? held_cells_charged : held_cells_base;
 
   // HELD ENTRIES
   // A running total of max(0, reserve - frames - pending frames), one cycle behind, because
@@ -436,6 +441,7 @@ module mlw_admission
   held_t entries_unused_new;
   held_t entries_write_delta;
   held_t held_entries_next;
+  rank_t entries_taken;
 
   assign dequeue_queue = queue_egress_response_queue[QUEUE_INDEX_W-1:0];
   assign pushout_queue_done = queue_admission_response_queue[QUEUE_INDEX_W-1:0];
@@ -457,8 +463,9 @@ module mlw_admission
   assign entries_unused_new = unused_reserve(write_value_d1_q, write_consumed);
   assign entries_write_delta = write_valid_d1_q ? entries_unused_new - entries_unused_old : '0;
 
+  assign entries_taken = ones(entries_taken_d1_q);
   assign held_entries_next = held_entries_q + entries_write_delta + held_t'(dequeue_given) +
-      held_t'(pushout_given) + held_t'(entries_given_d1_q) - held_t'(entries_taken_d1_q);
+      held_t'(pushout_given) + held_t'(entries_given_d1_q) - held_t'(entries_taken);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,7 +484,7 @@ module mlw_admission
       held_cells_d2_q <= held_cells_d1_q;
       held_entries_q <= held_entries_next;
       held_entries_d1_q <= held_entries_q;
-      entries_taken_d1_q <= first_written ? ones(accepted & entry_reserved) : '0;
+      entries_taken_d1_q <= first_written ? accepted & entry_reserved : '0;
       entries_given_d1_q <= frame_released ? ones(slot_frame.copies & entry_within) : '0;
       entries_returned_d1_q <= frame_released ? ones(slot_frame.copies) : '0;
       entries_returned_d2_q <= entries_returned_d1_q;
@@ -508,19 +515,29 @@ module mlw_admission
   assign outside = candidate & ~entry_reserved;
 
   // Earlier copies of the same frame use up entries too, so each copy is ranked among the
-  // frame's candidates and may take only what is left after those ranked below it.
+  // frame's candidates and may take only what is left after those ranked below it. Ranks and pools
+  // are thermometer codes, and a rank is below a pool when the pool has a bit the rank lacks. This
+  // keeps adders and wide compares out of the slot path.
+  logic [NUM_PORTS-1:0] free_levels;
+  logic [NUM_PORTS-1:0] shared_levels;
+
   always_comb begin
+    for (int unsigned level = 0; level < NUM_PORTS; level++) begin
+      free_levels[level]   = free_entries > count_t'(level);
+      shared_levels[level] = shared_entries > count_t'(level);
+    end
+  end
+
+  always_comb begin
+    logic [NUM_PORTS-1:0] rank_all;
+    logic [NUM_PORTS-1:0] rank_outside;
+    rank_all = '0;
+    rank_outside = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      rank_t rank_all;
-      rank_t rank_outside;
-      rank_all = '0;
-      rank_outside = '0;
-      for (int unsigned lower = 0; lower < port; lower++) begin
-        rank_all = rank_all + rank_t'(candidate[lower]);
-        rank_outside = rank_outside + rank_t'(outside[lower]);
-      end
-      accepted[port] = candidate[port] && (count_t'(rank_all) < free_entries) &&
-          (entry_reserved[port] || (count_t'(rank_outside) < shared_entries));
+      accepted[port] = candidate[port] && ((free_levels & ~rank_all) != '0) &&
+          (entry_reserved[port] || ((shared_levels & ~rank_outside) != '0));
+      if (candidate[port]) rank_all = {rank_all[NUM_PORTS-2:0], 1'b1};
+      if (outside[port]) rank_outside = {rank_outside[NUM_PORTS-2:0], 1'b1};
     end
   end
 
@@ -529,18 +546,21 @@ module mlw_admission
 
   always_comb begin
     logic found;
-    logic room;
     found = 1'b0;
-    room = 1'b0;
     charge_first = '0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (accepted[port] && !found) begin
-        found = 1'b1;
-        room = copy_room[port];
-        charge_first = queue_of(port, cell_class);
-      end
+      charge_select[port] = accepted[port] && !found;
+      found = found || accepted[port];
+      if (charge_select[port]) charge_first = queue_of(port, cell_class);
     end
-    exempt_first = in_reserve_first && room && reserves_backed;
+    exempt_first = in_reserve_first && ((charge_select & copy_room) != '0) && reserves_backed;
+  end
+
+  // Queue that the slot charges, without decoding charge_first
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_charge_hit
+    assign charge_hit[queue] = slot_cell.first ?
+        (charge_select[queue/NUM_CLASSES] && class_select[queue%NUM_CLASSES]) :
+        (slot_frame.charge_queue == queue_index_t'(queue));
   end
 
   // TAIL-DROP ROOM
@@ -587,7 +607,7 @@ module mlw_admission
         decide_write = (shared_free > count_t'(HEADROOM_CELLS)) || max_key_positive;
       end
     end else if (slot_frame.active) begin
-      if (slot_frame.in_reserve && copy_open[charge_port] && free_any) begin
+      if (slot_frame.in_reserve && queue_open[slot_frame.charge_queue] && free_any) begin
         decide_write = 1'b1;
         charge_now   = 1'b1;
       end else begin
@@ -599,7 +619,12 @@ module mlw_admission
   assign frame_copies = slot_cell.first ? accepted : slot_frame.copies;
   assign frame_class = slot_cell.first ? cell_class : slot_frame.class_index;
   assign frame_charge_queue = slot_cell.first ? charge_first : slot_frame.charge_queue;
-  assign frame_charged = (slot_cell.first ? '0 : slot_frame.charged) + frame_cells_t'(charge_now);
+  frame_cells_t charged_before;
+  frame_cells_t charged_plus;
+
+  assign charged_before = slot_cell.first ? '0 : slot_frame.charged;
+  assign charged_plus = charged_before + 1'b1;
+  assign frame_charged = charge_now ? charged_plus : charged_before;
   assign frame_exempt = slot_cell.first ? exempt_first : slot_frame.exempt;
 
   assign admission_ingress_write_s1 = ingress_admission_valid_s1 && decide_write;
@@ -647,13 +672,20 @@ module mlw_admission
 
   assign frame_written = slot_cell.first ? frame_cells_t'(1) : slot_frame.written + 1'b1;
   assign rest_before = rest_of(slot_frame.exempt, slot_frame.written, slot_frame.charged);
-  assign rest_after = rest_of(frame_exempt, frame_written, frame_charged);
+  assign rest_owed_after = rest_of(1'b1, frame_written, charged_before);
+  assign rest_shared_after = rest_of(1'b0, frame_written, charged_before);
   assign rest_after_valid = cell_written && !slot_cell.last;
-  assign owed_leaving = (cell_written || frame_released) && slot_frame.active && slot_frame.exempt;
+  assign owed_leaving = slot_fired && slot_frame.active && slot_frame.exempt;
   assign owed_entering = rest_after_valid && frame_exempt;
 
+  assign write_charge_hit = slot_cell.first ?
+      (charge_select[port_index_t'(write_queue >> CLASS_INDEX_W)] &&
+      class_select[class_index_t'(write_queue)]) :
+      (slot_frame.charge_queue == write_queue);
+
   // FRAME IN FLIGHT PER PORT
-  logic [NUM_PORTS-1:0] in_flight_next;
+  logic [NUM_PORTS-1:0] flight_others;  // after this cycle, slot port left out
+  logic flight_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -682,12 +714,11 @@ module mlw_admission
 
   always_comb begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      in_flight_next[port] = frame_q[port].active;
-    end
-    if (cell_written || frame_released) begin
-      in_flight_next[slot_port] = cell_written && !slot_cell.last;
+      flight_others[port] = frame_q[port].active && (port_index_t'(port) != slot_port);
     end
   end
+
+  assign flight_slot = slot_fired ? (cell_written && !slot_cell.last) : slot_frame.active;
 
   // PENDING, PENDING FRAMES AND USED PER QUEUE
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
@@ -697,28 +728,46 @@ module mlw_admission
     logic returned_here;
     logic freed_here;
     logic update;
+    count_t pending_base;
+    count_t pending_written;
+    count_t pending_released;
+    pending_frames_t frames_base;
+    pending_frames_t frames_written;
+    pending_frames_t frames_released;
+    count_t used_base;
+    count_t used_charged;
+    count_t used_returned;
 
     assign member = frame_copies[queue/NUM_CLASSES] &&
         (frame_class == class_index_t'(queue % NUM_CLASSES));
     assign appended = replicator_queue_append_valid && (append_queue == queue_index_t'(queue));
-    assign charged_here = cell_charged && (frame_charge_queue == queue_index_t'(queue));
+    assign charged_here = cell_charged && charge_hit[queue];
     assign returned_here = frame_released && (slot_frame.charge_queue == queue_index_t'(queue));
     assign freed_here = queue_admission_free_valid && (free_queue == queue_index_t'(queue));
     assign update = ((cell_written || frame_released) && member) || appended;
+
+    // Each outcome of the slot is summed ahead, so the decision only selects.
+    assign pending_base = pending_q[queue] -
+        (appended ? count_t'(replicator_queue_append_frame.cells) : '0);
+    assign pending_written = pending_base + 1'b1;
+    assign pending_released = pending_base - count_t'(slot_frame.written);
+    assign frames_base = pending_frames_q[queue] - pending_frames_t'(appended);
+    assign frames_written = frames_base + 1'b1;
+    assign frames_released = frames_base - 1'b1;
+    assign used_base = used_q[queue] -
+        (freed_here ? count_t'(queue_admission_free_record.charge.cells) : '0);
+    assign used_charged = used_base + 1'b1;
+    assign used_returned = used_base - count_t'(slot_frame.charged);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[queue] <= '0;
         pending_frames_q[queue] <= '0;
       end else if (update) begin
-        pending_q[queue] <= pending_q[queue]
-            + count_t'(cell_written && member)
-            - ((frame_released && member) ? count_t'(slot_frame.written) : '0)
-            - (appended ? count_t'(replicator_queue_append_frame.cells) : '0);
-        pending_frames_q[queue] <= pending_frames_q[queue]
-            + pending_frames_t'(first_written && member)
-            - pending_frames_t'(frame_released && member)
-            - pending_frames_t'(appended);
+        pending_q[queue] <= (cell_written && member) ? pending_written :
+            (frame_released && member) ? pending_released : pending_base;
+        pending_frames_q[queue] <= (first_written && member) ? frames_written :
+            (frame_released && member) ? frames_released : frames_base;
       end
     end
 
@@ -726,22 +775,31 @@ module mlw_admission
       if (!rst_n) begin
         used_q[queue] <= '0;
       end else if (charged_here || returned_here || freed_here) begin
-        used_q[queue] <= used_q[queue]
-            + count_t'(charged_here)
-            - (returned_here ? count_t'(slot_frame.charged) : '0)
-            - (freed_here ? count_t'(queue_admission_free_record.charge.cells) : '0);
+        used_q[queue] <= charged_here ? used_charged : returned_here ? used_returned : used_base;
       end
     end
   end
 
   // RESTS OF FRAMES IN FLIGHT
+  need_t shared_rest_left;
+  need_t shared_rest_kept;
+  need_t shared_rest_charged;
+  owed_t owed_total_left;
+  owed_t owed_total_entered;
+
+  assign shared_rest_left = shared_rest_q -
+      ((slot_frame.active && !slot_frame.exempt) ? need_t'(rest_before) : '0);
+  assign shared_rest_kept = shared_rest_left + need_t'(rest_shared_after);
+  assign shared_rest_charged = shared_rest_kept + 1'b1;
+  assign owed_total_left = owed_total_q - (owed_leaving ? owed_t'(rest_before) : '0);
+  assign owed_total_entered = owed_total_left + owed_t'(rest_owed_after);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shared_rest_q <= '0;
     end else if (cell_written || frame_released) begin
-      shared_rest_q <= shared_rest_q
-          - ((slot_frame.active && !slot_frame.exempt) ? need_t'(rest_before) : '0)
-          + ((rest_after_valid && !frame_exempt) ? need_t'(rest_after) : '0);
+      shared_rest_q <= !(rest_after_valid && !frame_exempt) ? shared_rest_left :
+          charge_now ? shared_rest_charged : shared_rest_kept;
     end
   end
 
@@ -749,25 +807,26 @@ module mlw_admission
     if (!rst_n) begin
       owed_total_q <= '0;
     end else if (owed_leaving || owed_entering) begin
-      owed_total_q <= owed_total_q - (owed_leaving ? owed_t'(rest_before) : '0) +
-          (owed_entering ? owed_t'(rest_after) : '0);
+      owed_total_q <= owed_entering ? owed_total_entered : owed_total_left;
     end
   end
 
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_owed
-    logic owed_before;
-    logic owed_after;
+    logic  owed_before;
+    logic  owed_after;
+    owed_t owed_left;
+    owed_t owed_entered;
 
     assign owed_before = owed_leaving && (slot_frame.charge_queue == queue_index_t'(queue));
-    assign owed_after  = owed_entering && (frame_charge_queue == queue_index_t'(queue));
+    assign owed_after = owed_entering && charge_hit[queue];
+    assign owed_left = reserved_rest_q[queue] - (owed_before ? owed_t'(rest_before) : '0);
+    assign owed_entered = owed_left + owed_t'(rest_owed_after);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         reserved_rest_q[queue] <= '0;
       end else if (owed_before || owed_after) begin
-        reserved_rest_q[queue] <= reserved_rest_q[queue]
-            - (owed_before ? owed_t'(rest_before) : '0)
-            + (owed_after ? owed_t'(rest_after) : '0);
+        reserved_rest_q[queue] <= owed_after ? owed_entered : owed_left;
       end
     end
   end
@@ -778,19 +837,31 @@ module mlw_admission
   // covers for exempt frames is kept from new frames. The owed reserve and used count of the
   // written queue are taken as they stand after the write's cycle, so the shortfall is formed one
   // cycle later.
-  logic [NUM_PORTS-1:0] guard_next;
+  logic [NUM_PORTS-1:0] guard_others;
+  logic guard_slot;
+  logic guard_empty;
+  amount_t write_used_charged;
+  amount_t write_used_returned;
   amount_t write_used_after;
+  owed_t write_owed_left;
+  owed_t write_owed_entered;
   owed_t write_owed_after;
 
-  assign guard_next = (guard_q | (tail_write ? in_flight_next : '0)) & in_flight_next;
+  // The slot port's bit is kept apart, so only one gate follows the slot decision.
+  assign guard_others = (guard_q | (tail_write ? flight_others : '0)) & flight_others;
+  assign guard_slot = (guard_q[slot_port] || tail_write) && flight_slot;
+  assign guard_empty = (guard_others == '0) && !guard_slot;
 
-  assign write_used_after = write_used_mid +
-      amount_t'(cell_charged && frame_charge_queue == write_queue) -
-      ((frame_released && slot_frame.charge_queue == write_queue) ?
-      amount_t'(slot_frame.charged) : '0);
-  assign write_owed_after = reserved_rest_q[write_queue] -
-      ((owed_leaving && slot_frame.charge_queue == write_queue) ? owed_t'(rest_before) : '0) +
-      ((owed_entering && frame_charge_queue == write_queue) ? owed_t'(rest_after) : '0);
+  assign write_used_charged = write_used_mid + 1'b1;
+  assign write_used_returned = write_used_mid - amount_t'(slot_frame.charged);
+  assign write_used_after = (cell_charged && write_charge_hit) ? write_used_charged :
+      (frame_released && slot_frame.charge_queue == write_queue) ? write_used_returned :
+      write_used_mid;
+  assign write_owed_left = reserved_rest_q[write_queue] -
+      ((owed_leaving && slot_frame.charge_queue == write_queue) ? owed_t'(rest_before) : '0);
+  assign write_owed_entered = write_owed_left + owed_t'(rest_owed_after);
+  assign write_owed_after = (owed_entering && write_charge_hit) ? write_owed_entered :
+      write_owed_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -798,9 +869,10 @@ module mlw_admission
       raise_q <= '0;
       shortfall_q <= '0;
     end else begin
-      guard_q <= guard_next;
-      raise_q <= (guard_next == '0) ? '0 : add_saturated(raise_q, tail_write ? raise_add : '0);
-      shortfall_q <= (guard_next == '0) ? '0 : shortfall_now;
+      guard_q <= guard_others;
+      guard_q[slot_port] <= guard_slot;
+      raise_q <= guard_empty ? '0 : add_saturated(raise_q, tail_write ? raise_add : '0);
+      shortfall_q <= guard_empty ? '0 : shortfall_now;
     end
   end
 
@@ -814,7 +886,7 @@ module mlw_admission
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_shortfall_q[queue] <= '0;
-      end else if (guard_next == '0) begin
+      end else if (guard_empty) begin
         queue_shortfall_q[queue] <= '0;
       end else if (replaced) begin
         queue_shortfall_q[queue] <= shortfall_add;

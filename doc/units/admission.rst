@@ -15,9 +15,8 @@ mlw_max_tracker      V16 Max, runner-up and scan
 mlw_max_tree         V8 two-stage maximum tree, built from ``mlw_max_select``
 ==================== =====================================================================
 
-Per-queue arithmetic is done only for the queues that an event or the slot touches. The held cells
-and held entries are running totals, and the slot reads one column of queues, those of the cell's
-class on every port.
+The held cells and held entries are running totals. Each queue forms its five slot tests from
+flops in every cycle, and the slot selects the tests of the cell's class on every port.
 
 State
 -----
@@ -45,8 +44,8 @@ exempt. For such a frame the rest is ``32 - written + charged``, the part of its
 not yet taken from shared free. It changes on the same events as ``reserved_rest``.
 
 Two running totals hold the unused reserves, ``held_cells`` and ``held_entries`` (see Held totals),
-and three registers hold what RESERVE writes in tail-drop mode leave behind: a guard mask of ports,
-the raise and the shortfall (see RESERVE writes).
+and further registers hold what RESERVE writes in tail-drop mode leave behind: a guard mask of
+ports, the raise, and the shortfall of each queue with its total (see RESERVE writes).
 
 Two more counters cover the pools outside the queues: the total of ``pending_frames``, which is
 subtracted from ``queue_free_entries`` to give free entries, and one replicator slot count per
@@ -58,10 +57,16 @@ Slot decision
 -------------
 
 The decision is combinational from the slot cell, our flops and the registered state of the queue
-manager, cell buffer and registers. The slot reads one column of queues, the queue of the cell's
-class on each port, through an NUM_CLASSES-to-1 multiplexer per port. ``reserve_open``,
-``reserve_room`` and the entry terms are formed for these NUM_PORTS queues only. A later cell carries
-its frame's class, so its charge queue is in the column too, and the checker asserts this.
+manager, cell buffer and registers. Every queue forms five tests in parallel:
+
+* at the class limit, ``len + pending >= CLASS_LIMIT``;
+* inside its entry reserve, ``frames + pending_frames < reserve``, and at or below it;
+* reserve open, ``used < reserve``;
+* room for a maximum frame, ``used + reserved_rest + 32 <= reserve``.
+
+The slot reads one column of queues, the queue of the cell's class on each port, by selecting these
+bits with the decoded class. A later cell carries its frame's class, so its charge queue is in the
+column too, and the checker asserts this.
 
 At a first cell each destination port selects its queue of the frame's class and is refused when
 ``len + pending`` is at the class limit or the replicator FIFO is full. The remaining candidates are ranked by port. A candidate is accepted when its rank is below
@@ -99,8 +104,33 @@ but A, B and C still need 16, 16 and 32 shared cells.
 
 The tail-drop check is a compare of shared free with registered totals, and the exempt test is a
 compare of registered values in the column selected by the charge queue, so no sum over ports is
-formed in the slot cycle. The longest path is expected to be the copy ranking, the charge queue
-selection and the exempt test feeding the write decision. It has not yet been through synthesis.
+formed in the slot cycle.
+
+Slot timing
+-----------
+
+The slot decision and every update it drives must fit in one cycle, because the ingress fires the
+slot on the decision in the same cycle. We keep the decision short as follows:
+
+* The class limit, entry reserve, open and room tests are formed for every queue before the class
+  is known, so the class decode selects single bits and no adder follows it. This costs one adder
+  and one compare per test and queue, which selecting the counters first had saved.
+* Ranks are thermometer codes shifted along the ports, and the free and shared entries are turned
+  into thermometer codes from flops. A rank is below a pool when the pool has a bit the rank lacks,
+  so the ranking needs no adder and no wide compare.
+* The charge queue of a first cell is kept as a one-hot port (``charge_select``) for the room test
+  and the per-queue updates. Only the ingress output and the frame state take its encoded form.
+* Every counter that the slot changes has its outcomes (written, released, charged) summed ahead,
+  and the decision only selects among them. This holds for ``pending``, ``pending_frames``,
+  ``used``, ``reserved_rest``, ``shared_rest``, ``owed_total``, ``held_cells`` and the used and
+  owed values of a RESERVE write.
+* The guard keeps the slot port's bit apart, so the test for an empty guard, which clears the raise
+  and the shortfalls, is one gate behind the decision.
+* The entry copies taken inside their reserve are registered as a mask and counted in the next
+  cycle, where ``held_entries`` uses them anyway.
+
+None of this changes a decision or a count in any cycle, so the unit testbench's cycle model holds
+as before.
 
 Held totals
 -----------
@@ -114,11 +144,12 @@ delta is taken on the values the previous one left:
    the new value, from the register block in the cycle before the register changes);
 #. the slot charges one cell, or a drop gives back the cells the port's frame had charged.
 
-The free record and the write each need ``used`` and ``reserve`` of their queue through a
-NUM_QUEUES-to-1 multiplexer. The slot's queue is in the column. A charge is made only below the
-reserve, so it lowers the total by exactly one unless a write to the same queue in the same cycle
-leaves ``used`` at or above the new value. Only this one bit and the drop select depend on the
-write decision, so the late slot path ends in the final adder. Shared free is ``free - held_cells``,
+The free record, the write and a drop each need ``used`` and ``reserve`` of their queue through a
+NUM_QUEUES-to-1 multiplexer. A drop takes the charge queue from the port's frame state, so its
+multiplexer does not wait for the class. A charge is made only below the reserve, so it lowers the
+total by exactly one unless a write to the same queue in the same cycle leaves ``used`` at or above
+the new value. The total is formed for no slot event, for a drop and for a charge, and the write
+decision selects one of the three. Shared free is ``free - held_cells``,
 taken as zero when negative, and is exact in every cycle, including the first after reset.
 
 ``held_entries`` is the sum of ``max(0, reserve - frames - pending_frames)``. The queue manager
