@@ -75,7 +75,6 @@ module mlw_admission
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
   localparam int unsigned SLOT_COUNT_W = $clog2(REPLICATOR_DEPTH + 1);
   localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1);
-  localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1;
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
@@ -90,7 +89,6 @@ module mlw_admission
   localparam int unsigned HEADROOM_ENTRIES = (NUM_CELLS / 4 < HEADROOM_ENTRIES_FULL) ?
       NUM_CELLS / 4 : HEADROOM_ENTRIES_FULL;
   localparam int unsigned HEADROOM_ENTRIES_RISE = HEADROOM_ENTRIES - HEADROOM_ENTRIES_BASE;
-  localparam int unsigned REMOVALS_PER_CYCLE = 2;  // dequeue port and pushout port
   // The held totals start from the sum of the RESERVE reset values, so this must match the
   // register block. The checker compares the totals with the full sums from the first cycle.
   localparam int unsigned RESERVE_RESET = NUM_CELLS / (8 * NUM_PORTS);
@@ -103,7 +101,6 @@ module mlw_admission
   typedef logic [QUEUE_INDEX_W-1:0] queue_index_t;
   typedef logic [PENDING_FRAMES_W-1:0] pending_frames_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
-  typedef logic [RANK_W-1:0] rank_t;
   typedef logic [NEED_W-1:0] need_t;
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic [HELD_W-1:0] held_t;
@@ -125,15 +122,6 @@ module mlw_admission
     return queue_index_t'(port * NUM_CLASSES) + queue_index_t'(class_index);
   endfunction
 
-  function automatic rank_t ones(logic [NUM_PORTS-1:0] mask);
-    rank_t total;
-    total = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      total = total + rank_t'(mask[port]);
-    end
-    return total;
-  endfunction
-
   // Reserve not yet consumed, never below zero
   function automatic held_t unused_reserve(count_t reserve, amount_t consumed);
     amount_t unused;
@@ -152,7 +140,6 @@ module mlw_admission
   count_t [NUM_QUEUES-1:0] pending_q;
   pending_frames_t [NUM_QUEUES-1:0] pending_frames_q;
   count_t [NUM_QUEUES-1:0] used_q;
-  count_t total_pending_frames_q;
   slot_count_t [1:0] fifo_slots_q;
   need_t shared_rest_q;
   owed_t [NUM_QUEUES-1:0] reserved_rest_q;
@@ -160,26 +147,15 @@ module mlw_admission
   held_t held_cells_q;
   held_t held_cells_d1_q;
   held_t held_cells_d2_q;
-  held_t held_entries_q;
-  held_t held_entries_d1_q;
-  logic [NUM_PORTS-1:0] entries_taken_d1_q;  // copies taken inside their entry reserve
-  rank_t entries_given_d1_q;
-  rank_t entries_returned_d1_q;
-  rank_t entries_returned_d2_q;
-  logic [NUM_PORTS-1:0] guard_q;
   logic [DEMAND_W-1:0] demand_q;
-  held_t raise_q;
-  held_t shortfall_q;  // sum of queue_shortfall_q
-  owed_t [NUM_QUEUES-1:0] queue_shortfall_q;
 
-  // RESERVE WRITE, ONE CYCLE LATER
-  logic write_valid_d1_q;
-  logic tail_write_d1_q;
-  queue_index_t write_queue_d1_q;
-  count_t write_old_d1_q;
-  count_t write_value_d1_q;
-  amount_t write_used_d1_q;
-  owed_t write_owed_d1_q;
+  // RESERVE WRITES
+  held_t reserve_raise;
+  held_t reserve_shortfall;
+  logic write_valid_d1;
+  queue_index_t write_queue_d1;
+  count_t write_old_d1;
+  count_t write_value_d1;
 
   // KEYS
   count_t [NUM_QUEUES-1:0] queue_key;
@@ -198,7 +174,6 @@ module mlw_admission
   count_t free_entries;
   count_t shared_free;
   count_t shared_entries;
-  logic [HELD_W-1:0] held_entries_bound;
   logic raised_room;
   logic reserves_backed;
   logic free_any;
@@ -424,87 +399,23 @@ module mlw_admission
   assign held_cells_next = frame_released ? held_cells_released :
       cell_charged ? held_cells_charged : held_cells_base;
 
-  // HELD ENTRIES
-  // A running total of max(0, reserve - frames - pending frames), one cycle behind, because
-  // removals are seen in their response, after the queue state has changed. The copies of the
-  // slot are applied first, then the removals, then the RESERVE write.
-  queue_index_t dequeue_queue;
-  queue_index_t pushout_queue_done;
-  amount_t dequeue_consumed;
-  amount_t pushout_consumed;
-  amount_t write_consumed;
-  count_t dequeue_reserve;
-  count_t pushout_reserve;
-  logic dequeue_given;
-  logic pushout_given;
-  held_t entries_unused_old;
-  held_t entries_unused_new;
-  held_t entries_write_delta;
-  held_t held_entries_next;
-  rank_t entries_taken;
-
-  assign dequeue_queue = queue_egress_response_queue[QUEUE_INDEX_W-1:0];
-  assign pushout_queue_done = queue_admission_response_queue[QUEUE_INDEX_W-1:0];
-  assign dequeue_consumed = {1'b0, queue_frames[dequeue_queue]} +
-      amount_t'(pending_frames_q[dequeue_queue]);
-  assign pushout_consumed = {1'b0, queue_frames[pushout_queue_done]} +
-      amount_t'(pending_frames_q[pushout_queue_done]);
-  assign write_consumed = {1'b0, queue_frames[write_queue_d1_q]} +
-      amount_t'(pending_frames_q[write_queue_d1_q]);
-  assign dequeue_reserve = (write_valid_d1_q && write_queue_d1_q == dequeue_queue) ?
-      write_old_d1_q : csr_reserve[dequeue_queue];
-  assign pushout_reserve = (write_valid_d1_q && write_queue_d1_q == pushout_queue_done) ?
-      write_old_d1_q : csr_reserve[pushout_queue_done];
-  assign dequeue_given = queue_egress_response_valid && queue_egress_response_done &&
-      (dequeue_consumed < {1'b0, dequeue_reserve});
-  assign pushout_given = queue_admission_response_valid && queue_admission_response_done &&
-      (pushout_consumed < {1'b0, pushout_reserve});
-  assign entries_unused_old = unused_reserve(write_old_d1_q, write_consumed);
-  assign entries_unused_new = unused_reserve(write_value_d1_q, write_consumed);
-  assign entries_write_delta = write_valid_d1_q ? entries_unused_new - entries_unused_old : '0;
-
-  assign entries_taken = ones(entries_taken_d1_q);
-  assign held_entries_next = held_entries_q + entries_write_delta + held_t'(dequeue_given) +
-      held_t'(pushout_given) + held_t'(entries_given_d1_q) - held_t'(entries_taken);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_cells_q <= held_t'(HELD_RESET);
       held_cells_d1_q <= held_t'(HELD_RESET);
       held_cells_d2_q <= held_t'(HELD_RESET);
-      held_entries_q <= held_t'(HELD_RESET);
-      held_entries_d1_q <= held_t'(HELD_RESET);
-      entries_taken_d1_q <= '0;
-      entries_given_d1_q <= '0;
-      entries_returned_d1_q <= '0;
-      entries_returned_d2_q <= '0;
     end else begin
       held_cells_q <= held_cells_next;
       held_cells_d1_q <= held_cells_q;
       held_cells_d2_q <= held_cells_d1_q;
-      held_entries_q <= held_entries_next;
-      held_entries_d1_q <= held_entries_q;
-      entries_taken_d1_q <= first_written ? accepted & entry_reserved : '0;
-      entries_given_d1_q <= frame_released ? ones(slot_frame.copies & entry_within) : '0;
-      entries_returned_d1_q <= frame_released ? ones(slot_frame.copies) : '0;
-      entries_returned_d2_q <= entries_returned_d1_q;
     end
   end
 
   // POOLS
-  // Cells are exact. Entries are two cycles late, so the bound adds the copies dropped in those
-  // two cycles and four entries for the removals of those cycles.
-  assign held_entries_bound = held_entries_d1_q + HELD_W'(entries_returned_d1_q) +
-      HELD_W'(entries_returned_d2_q) + HELD_W'(2 * REMOVALS_PER_CYCLE);
-
-  assign free_entries = (queue_free_entries > total_pending_frames_q) ?
-      queue_free_entries - total_pending_frames_q : '0;
   assign shared_free = (HELD_W'(buffer_free_cells) > held_cells_q) ?
       count_t'(HELD_W'(buffer_free_cells) - held_cells_q) : '0;
-  assign shared_entries = (HELD_W'(free_entries) > held_entries_bound) ?
-      count_t'(HELD_W'(free_entries) - held_entries_bound) : '0;
   assign free_any = (buffer_free_cells != '0);
-  assign raised_room = ({1'b0, HELD_W'(buffer_free_cells)} + {1'b0, raise_q}) >
+  assign raised_room = ({1'b0, HELD_W'(buffer_free_cells)} + {1'b0, reserve_raise}) >
       {1'b0, held_cells_q};
 
   // FIRST CELL: COPIES
@@ -566,18 +477,8 @@ module mlw_admission
   // TAIL-DROP ROOM
   // The rests of the frames in flight are kept as running totals, so no sum over ports is
   // formed in the slot cycle.
-  owed_t shortfall_add;
-  held_t shortfall_now;
-  held_t write_unused_d1;
-
-  assign write_unused_d1 = unused_reserve(write_value_d1_q, write_used_d1_q);
-  assign shortfall_add = (HELD_W'(write_owed_d1_q) > write_unused_d1) ?
-      owed_t'(HELD_W'(write_owed_d1_q) - write_unused_d1) : '0;
-  assign shortfall_now = tail_write_d1_q ?
-      shortfall_q - HELD_W'(queue_shortfall_q[write_queue_d1_q]) + HELD_W'(shortfall_add) :
-      shortfall_q;
   assign tail_need = add_saturated(
-      shortfall_now, HELD_W'(shared_rest_q) + HELD_W'(MAX_FRAME_CELLS)
+      reserve_shortfall, HELD_W'(shared_rest_q) + HELD_W'(MAX_FRAME_CELLS)
   );
   assign tail_room = HELD_W'(shared_free) >= tail_need;
 
@@ -834,23 +735,13 @@ module mlw_admission
   // RESERVE WRITES IN TAIL-DROP MODE
   // The frames in flight at a write keep what they were admitted with until they have all ended.
   // A raise stays available to their later cells, and the reserve that a lowered value no longer
-  // covers for exempt frames is kept from new frames. The owed reserve and used count of the
-  // written queue are taken as they stand after the write's cycle, so the shortfall is formed one
-  // cycle later.
-  logic [NUM_PORTS-1:0] guard_others;
-  logic guard_slot;
-  logic guard_empty;
+  // covers for exempt frames is kept from new frames.
   amount_t write_used_charged;
   amount_t write_used_returned;
   amount_t write_used_after;
-  owed_t write_owed_left;
-  owed_t write_owed_entered;
-  owed_t write_owed_after;
-
-  // The slot port's bit is kept apart, so only one gate follows the slot decision.
-  assign guard_others = (guard_q | (tail_write ? flight_others : '0)) & flight_others;
-  assign guard_slot = (guard_q[slot_port] || tail_write) && flight_slot;
-  assign guard_empty = (guard_others == '0) && !guard_slot;
+  owed_t   write_owed_left;
+  owed_t   write_owed_entered;
+  owed_t   write_owed_after;
 
   assign write_used_charged = write_used_mid + 1'b1;
   assign write_used_returned = write_used_mid - amount_t'(slot_frame.charged);
@@ -863,70 +754,64 @@ module mlw_admission
   assign write_owed_after = (owed_entering && write_charge_hit) ? write_owed_entered :
       write_owed_left;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      guard_q <= '0;
-      raise_q <= '0;
-      shortfall_q <= '0;
-    end else begin
-      guard_q <= guard_others;
-      guard_q[slot_port] <= guard_slot;
-      raise_q <= guard_empty ? '0 : add_saturated(raise_q, tail_write ? raise_add : '0);
-      shortfall_q <= guard_empty ? '0 : shortfall_now;
-    end
-  end
+  mlw_admission_reserve_write #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_reserve_write (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reserve_write   (reserve_write),
+      .tail_write      (tail_write),
+      .write_queue     (write_queue),
+      .write_value     (csr_admission_reserve_value),
+      .write_reserve   (write_reserve),
+      .write_used_after(write_used_after),
+      .write_owed_after(write_owed_after),
+      .raise_add       (raise_add),
+      .flight_others   (flight_others),
+      .flight_slot     (flight_slot),
+      .slot_port       (slot_port),
+      .raise           (reserve_raise),
+      .shortfall       (reserve_shortfall),
+      .write_valid_d1  (write_valid_d1),
+      .write_queue_d1  (write_queue_d1),
+      .write_old_d1    (write_old_d1),
+      .write_value_d1  (write_value_d1)
+  );
 
-  // A write replaces the shortfall of its own queue, so writing one queue again never counts
-  // the same owed cells twice.
-  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_shortfall
-    logic replaced;
+  // ENTRIES
+  mlw_admission_entries #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_QUEUES(NUM_QUEUES),
+      .HELD_RESET(HELD_RESET)
+  ) u_entries (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .queue_free_entries(queue_free_entries),
+      .queue_frames      (queue_frames),
+      .pending_frames    (pending_frames_q),
+      .csr_reserve       (csr_reserve),
+      .first_written     (first_written),
+      .frame_released    (frame_released),
+      .accepted          (accepted),
+      .accepted_reserved (accepted & entry_reserved),
+      .released_copies   (slot_frame.copies),
+      .released_within   (slot_frame.copies & entry_within),
+      .append_valid      (replicator_queue_append_valid),
+      .dequeue_done      (queue_egress_response_valid && queue_egress_response_done),
+      .dequeue_queue     (queue_egress_response_queue[QUEUE_INDEX_W-1:0]),
+      .pushout_done      (queue_admission_response_valid && queue_admission_response_done),
+      .pushout_queue     (queue_admission_response_queue[QUEUE_INDEX_W-1:0]),
+      .write_valid_d1    (write_valid_d1),
+      .write_queue_d1    (write_queue_d1),
+      .write_old_d1      (write_old_d1),
+      .write_value_d1    (write_value_d1),
+      .free_entries      (free_entries),
+      .shared_entries    (shared_entries),
+      .held_entries      (admission_csr_held_entries)
+  );
 
-    assign replaced = tail_write_d1_q && (write_queue_d1_q == queue_index_t'(queue));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        queue_shortfall_q[queue] <= '0;
-      end else if (guard_empty) begin
-        queue_shortfall_q[queue] <= '0;
-      end else if (replaced) begin
-        queue_shortfall_q[queue] <= shortfall_add;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_valid_d1_q <= 1'b0;
-      tail_write_d1_q  <= 1'b0;
-      write_queue_d1_q <= '0;
-      write_old_d1_q   <= '0;
-      write_value_d1_q <= '0;
-      write_used_d1_q  <= '0;
-      write_owed_d1_q  <= '0;
-    end else begin
-      write_valid_d1_q <= reserve_write;
-      tail_write_d1_q  <= tail_write;
-      if (reserve_write) begin
-        write_queue_d1_q <= write_queue;
-        write_old_d1_q   <= write_reserve;
-        write_value_d1_q <= csr_admission_reserve_value;
-        write_used_d1_q  <= write_used_after;
-        write_owed_d1_q  <= write_owed_after;
-      end
-    end
-  end
-
-  // PROMISED ENTRIES AND REPLICATOR SLOTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      total_pending_frames_q <= '0;
-    end else if (first_written || frame_released || replicator_queue_append_valid) begin
-      total_pending_frames_q <=
-          total_pending_frames_q + (first_written ? count_t'(ones(accepted)) : '0) -
-          (frame_released ? count_t'(ones(slot_frame.copies)) : '0) -
-          count_t'(replicator_queue_append_valid);
-    end
-  end
+  // REPLICATOR SLOTS
 
   for (genvar fifo = 0; fifo < 2; fifo++) begin : g_fifo
     logic taken;
@@ -1008,13 +893,11 @@ module mlw_admission
   assign admission_queue_pushout_queue = queue_id_t'(pushout_queue);
 
   // STATUS
-  // HELD_CELLS and HELD_ENTRIES show the sums of two cycles earlier.
+  // HELD_CELLS shows the sum of two cycles earlier, as HELD_ENTRIES does.
   localparam logic [HELD_W-1:0] COUNT_LIMIT = HELD_W'({COUNT_W{1'b1}});
 
   assign admission_csr_held_cells = (held_cells_d2_q > COUNT_LIMIT) ? '1 :
       count_t'(held_cells_d2_q);
-  assign admission_csr_held_entries = (held_entries_d1_q > COUNT_LIMIT) ? '1 :
-      count_t'(held_entries_d1_q);
   assign admission_csr_max_queue = queue_id_t'(max_queue);
   assign admission_csr_max_key = max_key;
 

@@ -3,17 +3,20 @@ Admission and pushout engine
 
 The admission engine decides every cell in the write slot, keeps the accounting that those
 decisions need, and drives the pushout port of the queue manager. It is ``mlw_admission`` with
-four submodules:
+six submodules:
 
-==================== =====================================================================
-module               contents
-==================== =====================================================================
-mlw_admission        per-port and per-queue state, held totals, queue keys, slot decision,
-                     statistics
-mlw_pushout_engine   pushout trigger, request flops, promised cells
-mlw_max_tracker      V16 Max, runner-up and scan
-mlw_max_tree         V8 two-stage maximum tree, built from ``mlw_max_select``
-==================== =====================================================================
+============================ =============================================================
+module                       contents
+============================ =============================================================
+mlw_admission                per-port and per-queue state, held cells, queue keys, slot
+                             decision, statistics
+mlw_admission_entries        promised entries, held entries, free and shared entries
+mlw_admission_reserve_write  guard, raise and shortfalls of RESERVE writes in tail-drop
+                             mode, the write registered for one cycle
+mlw_pushout_engine           pushout trigger, request flops, promised cells
+mlw_max_tracker              V16 Max, runner-up and scan
+mlw_max_tree                 V8 two-stage maximum tree, built from ``mlw_max_select``
+============================ =============================================================
 
 The held cells and held entries are running totals. Each queue forms its five slot tests from
 flops in every cycle, and the slot selects the tests of the cell's class on every port.

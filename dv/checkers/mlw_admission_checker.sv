@@ -374,14 +374,14 @@ bind mlw_admission mlw_admission_checker #(
     .used_q                        (used_q),
     .pending_q                     (pending_q),
     .pending_frames_q              (pending_frames_q),
-    .total_pending_frames_q        (total_pending_frames_q),
+    .total_pending_frames_q        (u_entries.total_pending_frames_q),
     .fifo_slots_q                  (fifo_slots_q),
     .shared_rest_q                 (shared_rest_q),
     .reserved_rest_q               (reserved_rest_q),
     .promised_cells                (promised_cells),
     .held_cells_q                  (held_cells_q),
-    .held_entries_q                (held_entries_q),
+    .held_entries_q                (u_entries.held_entries_q),
     .owed_total_q                  (owed_total_q),
-    .shortfall_q                   (shortfall_q),
-    .queue_shortfall_q             (queue_shortfall_q)
+    .shortfall_q                   (u_reserve_write.shortfall_q),
+    .queue_shortfall_q             (u_reserve_write.queue_shortfall_q)
 );
