@@ -135,6 +135,31 @@ slot on the decision in the same cycle. We keep the decision short as follows:
 None of this changes a decision or a count in any cycle, so the unit testbench's cycle model holds
 as before.
 
+The engine alone at V8 size gives the figures below. Its inputs and outputs carry a quarter of the
+clock period as external delay, so the write decision must be ready about 11.5 ns into the cycle.
+The new figures were taken before the entry pool and the RESERVE-write logic moved into their own
+modules.
+
+========================== ================================ ================================
+figure                     before                           after
+========================== ================================ ================================
+cells                      169,508                          195,931
+setup slack, slow corner   -9.280 ns                        -6.708 ns
+setup slack, fast corner   +0.448 ns                        +2.050 ns
+hold slack, slow and fast  +0.188 ns, +0.023 ns             +0.188 ns, +0.023 ns
+worst setup path, slow     ``ingress_admission_cell_s1``    ``write_queue_d1_q`` to
+                           class bits to ``used_q``         ``admission_csr_drop_copies``
+========================== ================================ ================================
+
+All figures come from ``make synth SYNTH_VARIANTS=admission_v8`` and are taken before layout. The
+slot cycle still misses 64 MHz at the slow corner. The worst path now starts at the registered
+RESERVE write. Its queue selects that queue's shortfall through a NUM_QUEUES-to-1 multiplexer, whose
+decode net (449 loads) is left unbuffered and takes 6.2 ns alone. The shortfall then passes two
+adders into the tail-drop need and the free-cell cover of exemption, and so into the write decision.
+The next step is to register the written queue's old shortfall in the cycle of the write, with the
+replacement and the clearing of that cycle forwarded, and to keep the tail-drop need as a register
+of its own.
+
 Held totals
 -----------
 
