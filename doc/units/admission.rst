@@ -3,21 +3,23 @@ Admission and pushout engine
 
 The admission engine decides every cell in the write slot, keeps the accounting that those
 decisions need, and drives the pushout port of the queue manager. It is ``mlw_admission`` with
-four submodules:
+six submodules:
 
-==================== =====================================================================
-module               contents
-==================== =====================================================================
-mlw_admission        per-port and per-queue state, held totals, queue keys, slot decision,
-                     statistics
-mlw_pushout_engine   pushout trigger, request flops, promised cells
-mlw_max_tracker      V16 Max, runner-up and scan
-mlw_max_tree         V8 two-stage maximum tree, built from ``mlw_max_select``
-==================== =====================================================================
+============================ =============================================================
+module                       contents
+============================ =============================================================
+mlw_admission                per-port and per-queue state, held cells, queue keys, slot
+                             decision, statistics
+mlw_admission_entries        promised entries, held entries, free and shared entries
+mlw_admission_reserve_write  guard, raise and shortfalls of RESERVE writes in tail-drop
+                             mode, the write registered for one cycle
+mlw_pushout_engine           pushout trigger, request flops, promised cells
+mlw_max_tracker              V16 Max, runner-up and scan
+mlw_max_tree                 V8 two-stage maximum tree, built from ``mlw_max_select``
+============================ =============================================================
 
-Per-queue arithmetic is done only for the queues that an event or the slot touches. The held cells
-and held entries are running totals, and the slot reads one column of queues, those of the cell's
-class on every port.
+The held cells and held entries are running totals. Each queue forms its five slot tests from
+flops in every cycle, and the slot selects the tests of the cell's class on every port.
 
 State
 -----
@@ -45,8 +47,8 @@ exempt. For such a frame the rest is ``32 - written + charged``, the part of its
 not yet taken from shared free. It changes on the same events as ``reserved_rest``.
 
 Two running totals hold the unused reserves, ``held_cells`` and ``held_entries`` (see Held totals),
-and three registers hold what RESERVE writes in tail-drop mode leave behind: a guard mask of ports,
-the raise and the shortfall (see RESERVE writes).
+and further registers hold what RESERVE writes in tail-drop mode leave behind: a guard mask of
+ports, the raise, and the shortfall of each queue with its total (see RESERVE writes).
 
 Two more counters cover the pools outside the queues: the total of ``pending_frames``, which is
 subtracted from ``queue_free_entries`` to give free entries, and one replicator slot count per
@@ -58,10 +60,16 @@ Slot decision
 -------------
 
 The decision is combinational from the slot cell, our flops and the registered state of the queue
-manager, cell buffer and registers. The slot reads one column of queues, the queue of the cell's
-class on each port, through an NUM_CLASSES-to-1 multiplexer per port. ``reserve_open``,
-``reserve_room`` and the entry terms are formed for these NUM_PORTS queues only. A later cell carries
-its frame's class, so its charge queue is in the column too, and the checker asserts this.
+manager, cell buffer and registers. Every queue forms five tests in parallel:
+
+* at the class limit, ``len + pending >= CLASS_LIMIT``;
+* inside its entry reserve, ``frames + pending_frames < reserve``, and at or below it;
+* reserve open, ``used < reserve``;
+* room for a maximum frame, ``used + reserved_rest + 32 <= reserve``.
+
+The slot reads one column of queues, the queue of the cell's class on each port, by selecting these
+bits with the decoded class. A later cell carries its frame's class, so its charge queue is in the
+column too, and the checker asserts this.
 
 At a first cell each destination port selects its queue of the frame's class and is refused when
 ``len + pending`` is at the class limit or the replicator FIFO is full. The remaining candidates are ranked by port. A candidate is accepted when its rank is below
@@ -99,8 +107,58 @@ but A, B and C still need 16, 16 and 32 shared cells.
 
 The tail-drop check is a compare of shared free with registered totals, and the exempt test is a
 compare of registered values in the column selected by the charge queue, so no sum over ports is
-formed in the slot cycle. The longest path is expected to be the copy ranking, the charge queue
-selection and the exempt test feeding the write decision. It has not yet been through synthesis.
+formed in the slot cycle.
+
+Slot timing
+-----------
+
+The slot decision and every update it drives must fit in one cycle, because the ingress fires the
+slot on the decision in the same cycle. We keep the decision short as follows:
+
+* The class limit, entry reserve, open and room tests are formed for every queue before the class
+  is known, so the class decode selects single bits and no adder follows it. This costs one adder
+  and one compare per test and queue, which selecting the counters first had saved.
+* Ranks are thermometer codes shifted along the ports, and the free and shared entries are turned
+  into thermometer codes from flops. A rank is below a pool when the pool has a bit the rank lacks,
+  so the ranking needs no adder and no wide compare.
+* The charge queue of a first cell is kept as a one-hot port (``charge_select``) for the room test
+  and the per-queue updates. Only the ingress output and the frame state take its encoded form.
+* Every counter that the slot changes has its outcomes (written, released, charged) summed ahead,
+  and the decision only selects among them. This holds for ``pending``, ``pending_frames``,
+  ``used``, ``reserved_rest``, ``shared_rest``, ``owed_total``, ``held_cells`` and the used and
+  owed values of a RESERVE write.
+* The guard keeps the slot port's bit apart, so the test for an empty guard, which clears the raise
+  and the shortfalls, is one gate behind the decision.
+* The entry copies taken inside their reserve are registered as a mask and counted in the next
+  cycle, where ``held_entries`` uses them anyway.
+
+None of this changes a decision or a count in any cycle, so the unit testbench's cycle model holds
+as before.
+
+The engine alone at V8 size gives the figures below. Its inputs and outputs carry a quarter of the
+clock period as external delay, so the write decision must be ready about 11.5 ns into the cycle.
+The new figures were taken before the entry pool and the RESERVE-write logic moved into their own
+modules.
+
+========================== ================================ ================================
+figure                     before                           after
+========================== ================================ ================================
+cells                      169,508                          195,931
+setup slack, slow corner   -9.280 ns                        -6.708 ns
+setup slack, fast corner   +0.448 ns                        +2.050 ns
+hold slack, slow and fast  +0.188 ns, +0.023 ns             +0.188 ns, +0.023 ns
+worst setup path, slow     ``ingress_admission_cell_s1``    ``write_queue_d1_q`` to
+                           class bits to ``used_q``         ``admission_csr_drop_copies``
+========================== ================================ ================================
+
+All figures come from ``make synth SYNTH_VARIANTS=admission_v8`` and are taken before layout. The
+slot cycle still misses 64 MHz at the slow corner. The worst path now starts at the registered
+RESERVE write. Its queue selects that queue's shortfall through a NUM_QUEUES-to-1 multiplexer, whose
+decode net (449 loads) is left unbuffered and takes 6.2 ns alone. The shortfall then passes two
+adders into the tail-drop need and the free-cell cover of exemption, and so into the write decision.
+The next step is to register the written queue's old shortfall in the cycle of the write, with the
+replacement and the clearing of that cycle forwarded, and to keep the tail-drop need as a register
+of its own.
 
 Held totals
 -----------
@@ -114,11 +172,12 @@ delta is taken on the values the previous one left:
    the new value, from the register block in the cycle before the register changes);
 #. the slot charges one cell, or a drop gives back the cells the port's frame had charged.
 
-The free record and the write each need ``used`` and ``reserve`` of their queue through a
-NUM_QUEUES-to-1 multiplexer. The slot's queue is in the column. A charge is made only below the
-reserve, so it lowers the total by exactly one unless a write to the same queue in the same cycle
-leaves ``used`` at or above the new value. Only this one bit and the drop select depend on the
-write decision, so the late slot path ends in the final adder. Shared free is ``free - held_cells``,
+The free record, the write and a drop each need ``used`` and ``reserve`` of their queue through a
+NUM_QUEUES-to-1 multiplexer. A drop takes the charge queue from the port's frame state, so its
+multiplexer does not wait for the class. A charge is made only below the reserve, so it lowers the
+total by exactly one unless a write to the same queue in the same cycle leaves ``used`` at or above
+the new value. The total is formed for no slot event, for a drop and for a charge, and the write
+decision selects one of the three. Shared free is ``free - held_cells``,
 taken as zero when negative, and is exact in every cycle, including the first after reset.
 
 ``held_entries`` is the sum of ``max(0, reserve - frames - pending_frames)``. The queue manager
@@ -155,13 +214,20 @@ A write in tail-drop mode must not cut a frame already admitted. The engine keep
 * the raise, the sum of the increases of ``held_cells`` caused by those writes. A later cell that is
   not charged is written while ``free + raise > held_cells``, so a non-exempt frame in flight still
   finds the shared cells it was admitted on;
-* the shortfall, the sum over those writes of ``max(0, owed - max(0, reserve - used))`` for the
-  written queue, where owed is ``reserved_rest``. It is added to the tail-drop need and to the
-  exempt test, so new frames leave those cells to the exempt frames that were owed them.
+* the shortfall, ``max(0, owed - max(0, reserve - used))`` for the written queue, where owed is
+  ``reserved_rest``. Each queue keeps its own value in ``queue_shortfall_q``, and a write replaces
+  the value of its queue. The sum over the queues is kept as the running total ``shortfall_q``. It
+  is added to the tail-drop need and to the exempt test, so new frames leave those cells to the
+  exempt frames that were owed them.
 
 ``used`` and ``reserved_rest`` of the written queue change with the slot of the same cycle, so we
-register them after the cycle's events together with the new value, and the shortfall is added in
-the next cycle. The first cell decided in that cycle sees ``shortfall_q`` plus this addition.
+register them after the cycle's events together with the new value, and the shortfall is formed in
+the next cycle. The first cell decided in that cycle sees ``shortfall_q`` with the old value of the
+written queue taken out and the new one added.
+
+Before the shortfall was kept per queue, each write added its shortfall to one total. A queue
+written again while its exempt frames were in flight then counted the same owed cells twice, and
+new frames could be refused for as long as the writes kept coming.
 
 A raise at a full buffer can leave free below ``held_cells``. The reserves are then not backed by
 free cells, and exempt frames on different queues could compete for the same free cells. So a frame
@@ -172,8 +238,9 @@ and ``free >= held + shared_rest``, so it changes nothing there. We first tested
 instead, but that refuses an in-reserve protected-class frame whenever a raise on another queue
 leaves held above free, although its own reserve is untouched.
 
-The raise and shortfall saturate at all ones, which a long series of writes while one frame stays
-in flight could otherwise wrap.
+The raise saturates at all ones, which a long series of writes while one frame stays in flight
+could otherwise wrap. The shortfall needs no saturation, because no queue holds more than the
+rests of NUM_PORTS frames.
 
 Headroom
 --------
@@ -300,9 +367,9 @@ Checker
 -------
 
 ``mlw_admission_checker`` is bound into every instance. It checks exactly one of write and drop
-while the slot is valid and neither otherwise, drop on error cells, the three running totals
+while the slot is valid and neither otherwise, drop on error cells, the four running totals
 against the full sums (held cells and ``owed_total`` in the same cycle, held entries one cycle
-late), both status registers against
+late, and the shortfall total against the per-queue shortfalls), both status registers against
 the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
 first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
@@ -330,24 +397,26 @@ values, and a test that wants other values writes them before any traffic.
 In the small build a maximum frame (32 cells) is the whole buffer, so tail-drop mode admits no frame
 and a reserve of one cell never makes a frame exempt. The tail-drop tests there only reach refusals.
 
-================= ==========================================================================
-test              target
-================= ==========================================================================
-refusal           first-cell refusal by class limit, by entries and by replicator slots
-reserve           charged cells, charge records, a reserve used up inside a frame
-write_rule        first cells refused on shared free, frames cut, enable toggled
-tail_drop         tail-drop refusals with no reserves, and no admitted frame cut
-tail_drop_reserve tail drop with the protected reserves, and no admitted frame cut
-tail_drop_full    tail drop with maximum frames only, half of them protected, and reserve owed to
-                  an exempt frame taken by another frame (V16 and V8)
-pushout           issue, done and cancelled responses (dequeue meets pushout), retired promises
-max               Max moved by append, runner-up and scan, runner-up changes, quiet windows
-reserve_rewrite   RESERVE written on the queue appended or dequeued in the same cycle
-reserve_raise     tail drop near a full buffer, reserves of other classes raised by up to
-                  NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
-                  admitted frame cut (V16 and V8)
-reserve_cut       tail drop near a full buffer, protected-class reserves of 64 lowered with
-                  exempt frames in flight, first cells refused for the shortfall, exempt frames
-                  continued past their cut reserve, and no admitted frame cut (V16 and V8)
-random            everything at once, with a reset in the middle
-================= ==========================================================================
+=================== ==========================================================================
+test                target
+=================== ==========================================================================
+refusal             first-cell refusal by class limit, by entries and by replicator slots
+reserve             charged cells, charge records, a reserve used up inside a frame
+write_rule          first cells refused on shared free, frames cut, enable toggled
+tail_drop           tail-drop refusals with no reserves, and no admitted frame cut
+tail_drop_reserve   tail drop with the protected reserves, and no admitted frame cut
+tail_drop_full      tail drop with maximum frames only, half of them protected, and reserve owed to
+                    an exempt frame taken by another frame (V16 and V8)
+pushout             issue, done and cancelled responses (dequeue meets pushout), retired promises
+max                 Max moved by append, runner-up and scan, runner-up changes, quiet windows
+reserve_rewrite     RESERVE written on the queue appended or dequeued in the same cycle
+reserve_raise       tail drop near a full buffer, reserves of other classes raised by up to
+                    NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
+                    admitted frame cut (V16 and V8)
+reserve_cut         tail drop near a full buffer, protected-class reserves of 64 lowered with
+                    exempt frames in flight, first cells refused for the shortfall, exempt frames
+                    continued past their cut reserve, and no admitted frame cut (V16 and V8)
+reserve_cut_repeat  as reserve_cut, with the last cut queue written again, mostly with the value it
+                    holds, while its shortfall is kept (V16 and V8)
+random              everything at once, with a reset in the middle
+=================== ==========================================================================
