@@ -759,9 +759,365 @@ module mlw_tb_harness
     pass();
   endtask
 
+  // EVERY PORT TURNS OVER IN ONE CYCLE
+  localparam longint LATENCY_BOUND = 64;  // ready cycles from E to the protected first beat
+  localparam longint ENQUEUE_WINDOW = 32;
+  localparam longint READY_HISTORY = 16384;
+  localparam int ROUND_LIMIT = 20_000;
+
+  typedef enum int {
+    SINKS_EIGHT_BEAT,
+    SINKS_DEEP,
+    SINKS_MIXED
+  } turnover_sinks_e;
+
+  typedef enum int {
+    PROTECTED_QUEUED,
+    PROTECTED_BEFORE_TLAST,
+    PROTECTED_AFTER_TLAST
+  } protected_timing_e;
+
+  bit turnover_watch;
+  bit turnover_shown[NUM_PORTS];
+  int turnover_beats[NUM_PORTS];  // beats taken of the frame on the port
+  longint turnover_first[NUM_PORTS][$];
+  longint turnover_last[NUM_PORTS][$];
+  longint turnover_keys[NUM_PORTS][$];
+  longint ready_count[NUM_PORTS];
+  longint ready_history[NUM_PORTS][int'(READY_HISTORY)];
+
+  initial begin
+    turnover_watch = 1'b0;
+    foreach (ready_count[p]) ready_count[p] = 0;
+  end
+
+  // Ready cycles count towards the latency bound only with pause low and tready high
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS && turnover_watch; p++) begin
+      if (!egress_pause[p] && m_axis_tready[p]) ready_count[p]++;
+      ready_history[p][int'(cycle%READY_HISTORY)] = ready_count[p];
+      if (m_axis_tvalid[p] && !turnover_shown[p]) begin
+        turnover_shown[p] = 1'b1;
+        turnover_beats[p] = 0;
+        turnover_first[p].push_back(cycle);
+        turnover_keys[p].push_back(frame_key(int'(m_axis_tdata[p][7:0]),
+                                             int'(m_axis_tdata[p][63:32])));
+      end
+      if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+        turnover_beats[p]++;
+        if (m_axis_tlast[p]) begin
+          turnover_shown[p] = 1'b0;
+          turnover_last[p].push_back(cycle);
+        end
+      end
+    end
+  end
+
+  // Sink changes land between edges, so every port sees them in the same cycle
+  task automatic hold_sinks();
+    @(posedge clk);
+    #1;
+    foreach (setup.sink_mode[p]) setup.sink_mode[p] = SINK_PLAIN;
+    setup.plain_ready_percent = 0;
+  endtask
+
+  task automatic open_sinks(logic [NUM_PORTS-1:0] deep);
+    @(posedge clk);
+    #1;
+    foreach (setup.sink_mode[p]) setup.sink_mode[p] = deep[p] ? SINK_MAC_DEEP : SINK_MAC;
+  endtask
+
+  task automatic wait_turnover(string what, ref int waited);
+    @(posedge clk);
+    if (++waited > ROUND_LIMIT) fail($sformatf("testbench: %s not reached", what));
+  endtask
+
+  function automatic void send_protected(mlw_frame frames[NUM_PORTS]);
+    foreach (frames[p]) if (frames[p] != null) traffic.add_directed(frames[p]);
+  endfunction
+
+  function automatic bit protected_sent(mlw_frame frames[NUM_PORTS]);
+    foreach (frames[p]) if (frames[p] != null && frames[p].delivered == 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // PROTECTED-CLASS LATENCY
+  mlw_statistic protected_ready;
+  int latency_violations;
+  int priority_violations;
+  longint latency_worst;
+  string latency_worst_text;
+
+  // E is the tlast of the last frame that was sending at T or started by T + 32
+  function automatic void check_protected(int round, int port, mlw_frame f, bit queued_before,
+                                          longint turnover, string timing);
+    int position = -1;
+    longint t = f.last_cycle;
+    longint e = t;
+    longint ready;
+    foreach (turnover_keys[port][i]) if (turnover_keys[port][i] == f.key) position = i;
+    if (position < 0) fail($sformatf("testbench: round %0d, %s not seen", round, frame_name(f)));
+    if (queued_before && position != 1) begin
+      priority_violations++;
+      $display("round %0d, port %0d: another frame started ahead of the protected %s", round, port,
+               frame_name(f));
+    end
+    for (int i = 0; i < position; i++) begin
+      if (turnover_first[port][i] <= t + ENQUEUE_WINDOW && turnover_last[port][i] >= t)
+        e = turnover_last[port][i];
+    end
+    if (turnover_first[port][position] - e >= READY_HISTORY)
+      fail($sformatf("testbench: round %0d, %s too late to measure", round, frame_name(f)));
+    ready = ready_history[port][int'(turnover_first[port][position] % READY_HISTORY)]
+        - ready_history[port][int'(e % READY_HISTORY)];
+    protected_ready.add(ready);
+    if (ready > LATENCY_BOUND) latency_violations++;
+    if (ready > latency_worst) begin
+      latency_worst = ready;
+      latency_worst_text = $sformatf(
+          "round %0d, port %0d, %s: tlast in at cycle %0d (%0d from the turnover), E %0d, first beat %0d, %0d ready cycles",
+          round,
+          port,
+          timing,
+          t,
+          t - turnover,
+          e,
+          turnover_first[port][position],
+          ready
+      );
+    end
+    $display("round %0d: protected on port %0d %s, T %0d, E %0d, first beat %0d, %0d ready cycles",
+             round, port, timing, t, e, turnover_first[port][position], ready);
+  endfunction
+
+  task automatic test_turnover_all();
+    int rounds = 3 * NUM_PORTS;
+    int protected_count = 1;
+    bit protected_paced = $test$plusargs("PROTECTED_PACED");
+    mlw_statistic slowest[3];
+    mlw_statistic eight_beat_gaps = new();
+    mlw_statistic deep_gaps = new();
+    mlw_statistic later_gaps = new();
+    int gap_violations = 0;
+    longint gap_worst = 0;
+    longint deep_worst = 0;
+    string gap_worst_text = "none";
+    string deep_worst_text = "none";
+    longint start;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    void'($value$plusargs("PROTECTED_PORTS=%d", protected_count));
+    if (protected_count < 1 || protected_count > NUM_PORTS) protected_count = NUM_PORTS;
+    foreach (slowest[i]) slowest[i] = new();
+    protected_ready = new();
+    latency_violations = 0;
+    priority_violations = 0;
+    latency_worst = -1;
+    latency_worst_text = "none";
+    watchdog_limit = longint'(rounds) * ROUND_LIMIT + 200_000;
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+    start = cycle;
+
+    for (int round = 0; round < rounds; round++) begin
+      int first_port = round % NUM_PORTS;
+      turnover_sinks_e sinks = turnover_sinks_e'((round / NUM_PORTS) % 3);
+      logic [NUM_PORTS-1:0] deep = '0;
+      int lead_length;
+      int shift = 1 + round % (NUM_PORTS - 1);
+      protected_timing_e timing = protected_timing_e'(rng.range(0, 2));
+      int protected_length = rng.range(64, 512);
+      int beats_left = (beat_count(protected_length) + rng.range(-24, 16)) / 4;
+      int delay = rng.range(0, 40);
+      int queued[NUM_PORTS];
+      int waited = 0;
+      longint common_last;
+      longint round_slowest = 0;
+      mlw_frame protected_frames[NUM_PORTS];
+
+      // A one-cell lead is held whole before tready rises, so every sink takes its tlast together.
+      // Longer leads end together only where every sink drains at the same pace.
+      if (sinks == SINKS_EIGHT_BEAT) lead_length = rng.range(64, FRAME_MAX_BYTES);
+      else lead_length = rng.range(57, 64);
+      if (sinks == SINKS_DEEP) deep = '1;
+      if (sinks == SINKS_MIXED) foreach (deep[p]) deep[p] = rng.chance(50);
+
+      foreach (turnover_first[p]) begin
+        turnover_first[p].delete();
+        turnover_last[p].delete();
+        turnover_keys[p].delete();
+        turnover_shown[p]   = 1'b0;
+        protected_frames[p] = null;
+      end
+      turnover_watch = 1'b1;
+      hold_sinks();
+
+      // One lead frame of the same length per port, then 3 to 32-cell frames queued behind it
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int source = (p + shift) % NUM_PORTS;
+        queued[p] = rng.range(1, 3);
+        traffic.add_directed(traffic.make_frame(source, lead_length, rng.range(0, NUM_CLASSES - 2),
+                                                1 << p));
+        for (int i = 0; i < queued[p]; i++) begin
+          traffic.add_directed(traffic.make_frame(source, rng.range(129, FRAME_MAX_BYTES),
+                                                  rng.range(0, NUM_CLASSES - 2), 1 << p));
+        end
+      end
+      while (m_axis_tvalid != '1) wait_turnover("a lead frame on every port", waited);
+
+      // Protected frames, spread over the ports, each from the source across from its port
+      for (int k = 0; k < protected_count; k++) begin
+        int p = (first_port + k * NUM_PORTS / protected_count) % NUM_PORTS;
+        protected_frames[p] = traffic.make_frame((p + NUM_PORTS / 2) % NUM_PORTS,
+                                                 protected_length, NUM_CLASSES - 1, 1 << p);
+      end
+      if (timing == PROTECTED_QUEUED) send_protected(protected_frames);
+      while (ingress_idle != '1) wait_turnover("the end of ingress", waited);
+      repeat (scoreboard.order_margin + 20) @(posedge clk);
+
+      // Every lead starts in one cycle
+      open_sinks(deep);
+
+      // A lead beat takes about four cycles, as does a paced ingress beat, so this puts the
+      // protected tlast near the turnover.
+      if (protected_paced) begin
+        traffic.paced = 1'b1;
+        beats_left = beat_count(protected_length) + 1 + rng.range(-6, 4);
+      end
+      if (timing == PROTECTED_BEFORE_TLAST) begin
+        while (turnover_beats[first_port] + beats_left < beat_count(lead_length) &&
+               turnover_last[first_port].size() == 0) begin
+          wait_turnover("the protected frame's start", waited);
+        end
+        send_protected(protected_frames);
+      end
+      if (timing == PROTECTED_AFTER_TLAST) begin
+        while (turnover_last[first_port].size() == 0) wait_turnover("the turnover", waited);
+        repeat (delay) @(posedge clk);
+        send_protected(protected_frames);
+      end
+      while (scoreboard.outstanding != 0 || !protected_sent(protected_frames)) begin
+        wait_turnover("the end of the round", waited);
+      end
+
+      // A deep sink may still hold most of a maximum frame, and it must be empty for the next round
+      repeat ((deep != '0) ? 1300 : 150) @(posedge clk);
+      turnover_watch = 1'b0;
+      traffic.paced = 1'b0;
+
+      // Leads end in one cycle
+      common_last = turnover_last[0][0];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (turnover_last[p][0] != common_last) begin
+          fail($sformatf(
+               "testbench: round %0d, port %0d took its lead tlast in cycle %0d and port 0 in %0d",
+               round,
+               p,
+               turnover_last[p][0],
+               common_last
+               ));
+        end
+      end
+
+      // Gaps at the turnover and behind it, wherever a frame that came in before it was queued.
+      // Only an eight-beat sink needs the first beat within 43 cycles to keep line rate.
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bit late = protected_frames[p] != null && timing != PROTECTED_QUEUED;
+        int left = queued[p] + ((protected_frames[p] != null && !late) ? 1 : 0);
+        for (int i = 1; i < turnover_first[p].size() && left > 0; i++) begin
+          longint gap = turnover_first[p][i] - turnover_last[p][i-1];
+          string text = $sformatf(
+              "round %0d, port %0d, %0d cycles from tlast in cycle %0d to the first beat of frame %0d:%0d",
+              round,
+              p,
+              gap,
+              turnover_last[p][i-1],
+              turnover_keys[p][i] >> 32,
+              turnover_keys[p][i] & 64'hFFFF_FFFF
+          );
+          if (i == 1 && gap > round_slowest) round_slowest = gap;
+          if (deep[p]) begin
+            if (i == 1) deep_gaps.add(gap);
+            if (gap > deep_worst) begin
+              deep_worst = gap;
+              deep_worst_text = text;
+            end
+          end else begin
+            if (i == 1) eight_beat_gaps.add(gap);
+            else later_gaps.add(gap);
+            if (gap > longint'(EGRESS_GAP_LIMIT)) gap_violations++;
+            if (gap > gap_worst) begin
+              gap_worst = gap;
+              gap_worst_text = text;
+            end
+          end
+          if (!late || turnover_keys[p][i] != protected_frames[p].key) left--;
+        end
+      end
+      slowest[sinks].add(round_slowest);
+      $display("round %0d: %s, lead %0d bytes, turnover in cycle %0d, slowest port %0d cycles",
+               round, sinks.name(), lead_length, common_last, round_slowest);
+
+      foreach (protected_frames[p]) begin
+        if (protected_frames[p] != null) begin
+          check_protected(round, p, protected_frames[p], timing == PROTECTED_QUEUED, common_last,
+                          timing.name());
+        end
+      end
+      hold_sinks();
+    end
+
+    // Figures first, so a failing run still shows them
+    figure("turnover tlast to next first beat, slowest port, eight-beat sinks",
+           slowest[SINKS_EIGHT_BEAT].text());
+    figure("turnover tlast to next first beat, slowest port, deep sinks",
+           slowest[SINKS_DEEP].text());
+    figure("turnover tlast to next first beat, slowest port, mixed sinks",
+           slowest[SINKS_MIXED].text());
+    figure("turnover tlast to next first beat, every eight-beat port", eight_beat_gaps.text());
+    figure("turnover tlast to next first beat, every deep port", deep_gaps.text());
+    figure("tlast to next first beat behind the turnover, eight-beat ports", later_gaps.text());
+    figure("gaps above 43 cycles at eight-beat ports", $sformatf(
+           "%0d, longest %s", gap_violations, gap_worst_text));
+    figure("longest gap at a deep port", deep_worst_text);
+    figure("protected-class ready cycles from E to first beat", protected_ready.text());
+    figure("protected-class longest", latency_worst_text);
+
+    open_sinks('0);
+    stop_and_drain();
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+    report_traffic(cycle - start);
+    if (latency_violations != 0) begin
+      fail($sformatf(
+           "%0d of %0d protected-class frames over the %0d-cycle bound, longest %s",
+           latency_violations,
+           protected_ready.count,
+           LATENCY_BOUND,
+           latency_worst_text
+           ));
+    end
+    if (priority_violations != 0) begin
+      fail($sformatf(
+           "%0d protected-class frames queued before the turnover were not the port's next frame",
+           priority_violations
+           ));
+    end
+    if (gap_violations != 0) begin
+      fail($sformatf(
+           "%0d gaps from tlast to the next first beat above %0d cycles at eight-beat sinks with the next frame queued, longest %s",
+           gap_violations,
+           EGRESS_GAP_LIMIT,
+           gap_worst_text
+           ));
+    end
+    pass();
+  endtask
+
   // TEST SELECTION
   initial begin
     int cycles;
+    string list_name;
     rst_n = 1'b1;
     traffic_enable = 1'b0;
     pause_directed = '0;
@@ -769,7 +1125,9 @@ module mlw_tb_harness
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "none";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 0;
-    test_name = {BUILD_NAME, "_", test};
+    // A seed or an option kept as a list line of its own runs under its own name
+    if (!$value$plusargs("NAME=%s", list_name)) list_name = test;
+    test_name = {BUILD_NAME, "_", list_name};
     rng = new(longint'(seed) + 5);
     setup = new(NUM_PORTS);
     scoreboard = new(NUM_PORTS, NUM_CLASSES);
@@ -798,6 +1156,7 @@ module mlw_tb_harness
       "apb_registers": test_registers();
       "random": test_small_random((cycles != 0) ? cycles : 30_000);
       "full_buffer_reads": test_full_buffer_reads((cycles != 0) ? cycles : 30_000);
+      "turnover_all": test_turnover_all();
       default: fail($sformatf("no test named %s", test));
     endcase
   end
