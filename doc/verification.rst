@@ -266,6 +266,127 @@ Lint of the testbench uses ``verilator --lint-only -Wall``. Verilator reports cl
 unused signals and classes outside their own file, and both warnings are left in place for the
 packages.
 
+Every port turning over at once
+-------------------------------
+
+When several egress ports take their tlast in the same cycle, each needs a dequeue and two cell
+reads before its next first beat, and the block makes one of each per cycle. The interface
+specification (Egress streams) puts the last of k such ports at about 2k + 5 cycles and states that
+the 43 cycles covered by an eight-beat sink keep line rate. ``turnover_all`` in the main harness
+makes every port turn over in one cycle with frames of 3 to 32 cells queued behind, and checks the
+gaps, the sink rules and the protected-class latency bound of the specification (Scheduling). The
+V16 and V8 lists run it besides the seven tests of the table above.
+
+Each round runs as follows:
+
+* The sinks hold tready low. Every source sends one lead frame to its own egress port, all of one
+  length, followed by one to three frames of 129 to 2,048 bytes (3 to 32 cells) with classes 0 to
+  6. The round waits until every port shows the first beat of its lead and ingress has been idle
+  for ``4 x NUM_PORTS + 52`` cycles, so every frame is queued.
+* tready rises on every port in the same cycle, and the sinks add no backpressure of their own. The
+  leads therefore take their tlast in one cycle, which the test checks. That cycle is the turnover.
+* Port ``round % NUM_PORTS`` also gets a protected-class frame of 64 to 512 bytes from an idle
+  source, sent at one beat per cycle. At random it is queued before the turnover, sent so that its
+  tlast falls near the turnover, or sent 0 to 40 cycles after the turnover.
+
+The sinks change every NUM_PORTS rounds, so every port takes the protected frame once with each
+kind:
+
+============ ==========================================================================================
+sinks        lead frames
+============ ==========================================================================================
+eight-beat   Eight-beat MAC sinks on every port. Leads of 64 to 2,048 bytes, which end together because
+             every sink drains at the same pace
+deep         256-beat MAC sinks on every port, which take beats as fast as the block offers them.
+             One-cell leads (57 to 64 bytes), which the block holds whole before tready rises
+mixed        Each port eight-beat or 256-beat at random, with one-cell leads
+============ ==========================================================================================
+
+A run has 3 x NUM_PORTS rounds. The test fails when:
+
+* at an eight-beat sink, a first beat comes more than 43 cycles after the port's previous tlast while
+  a frame that was in before the turnover is still queued, at the turnover or later in the round;
+* a protected-class frame has more than 64 ready cycles from E to its first beat. T and E are those
+  of the specification, and the frame taken as already in transmission is the last one whose first
+  beat came no later than T + 32 and whose tlast came no earlier than T;
+* a protected-class frame queued before the turnover is not the next frame of its port;
+* a sink sees tvalid low inside a frame while tready is high (eight-beat), or runs empty inside a
+  frame (either kind);
+* a copy is lost, a counter differs from the monitors, or the model disagrees, as in the other
+  tests.
+
+The specification gives the gap at a turnover only as an estimate. We hold eight-beat ports to the
+43 cycles on which its line-rate statement rests. The gaps at 256-beat ports are printed without a
+limit, because such a sink has more than eight beats in hand.
+
+Plusargs widen the test. ``+ROUNDS`` sets the number of rounds. ``+PROTECTED_PORTS=n`` gives n ports
+a protected frame in each round, spread evenly from port ``round % NUM_PORTS``, and all n are sent
+together. ``+PROTECTED_PACED`` sends the protected frames at 1 Gb/s instead. ``+NAME`` replaces the
+test name in the RESULT line, so that a seed or an option of a test can have a list line of its own.
+
+Every round prints a line with the gap of its slowest port and, for each protected frame, T, E, the
+first beat and the ready cycles between E and the first beat.
+
+Results
+~~~~~~~
+
+The list lines were run with ``make test DIR=dv/tb/v16`` and ``DIR=dv/tb/v8``. The other runs used
+builds of the same test with ``+SEED``, ``+PROTECTED_PORTS`` and ``+PROTECTED_PACED`` on the command
+line.
+The slowest port column gives the longest gap from the turnover to a port's next first beat, in
+cycles, with eight-beat, deep and mixed sinks in that order. The protected column gives the most
+ready cycles from E to a protected first beat.
+
+======================================== ========== ============ ========== ============= ========
+run                                      seeds      slowest      gaps       protected     result
+                                                    port         over 43    ready cycles
+======================================== ========== ============ ========== ============= ========
+V16, one protected frame                 15         43, 40, 40   0          21            pass
+V16, one protected frame                 41 to 52   47, 40, 40   3          20            seed 45
+                                                                                          fails
+V16, four protected frames               61, 63, 64 48, 42, 41   7          20            63, 64
+                                                                                          fail
+V16, eight protected frames              62         51, 45, 45   20         180           fails
+V16, sixteen protected frames            61         37, 37, 37   0          266           fails
+V16, eight protected frames at 1 Gb/s    62, 71     47, 64, 45   44         241           both fail
+V8, one protected frame                  16         21, 21, 21   0          9             pass
+V8, one protected frame                  31 to 40   22, 21, 21   0          13            pass
+V8, two protected frames                 63 to 65   21, 21, 21   0          13            pass
+V8, four protected frames                62, 66, 67 21, 21, 21   0          17            pass
+V8, eight protected frames               62, 68     21, 21, 21   0          22            pass
+======================================== ========== ============ ========== ============= ========
+
+Findings:
+
+* With one protected frame the slowest V16 port started 37 to 40 cycles after the turnover in most
+  rounds, as the estimate of the specification says. When the protected frame arrived within a few
+  cycles of the turnover, the slowest port took 43 cycles (seed 15), which is the limit, and 47
+  (seed 45), which is past it, so line rate is lost at that port.
+* More protected frames at the turnover made the gaps longer (48 cycles with four, 51 with eight).
+* With eight or sixteen protected frames, a port sent a frame of another class ahead of a protected
+  frame that had already arrived, and the bound of 64 ready cycles from E was broken (180, 241 and
+  266 ready cycles). In the eight-frame cases E was T, because the other frame's first beat came
+  later than T + 32. With sixteen frames sent at one beat per cycle the write slot is
+  oversubscribed, so there the protected frame may have been enqueued later than T + 32, which the
+  specification does not allow for.
+* Both failures also appeared with the protected frames sent at 1 Gb/s, so they do not need a
+  burst source.
+* V8 stayed at 21 or 22 cycles, as the estimate says, with up to eight protected frames.
+* No sink saw tvalid low inside a frame while ready, and no sink ran empty inside a frame.
+
+``v16_turnover_late_protected`` (seed 45), ``v16_turnover_protected`` (four frames, seed 63) and
+``v16_turnover_protected_half`` (eight frames, seed 62) keep these failures in the V16 list.
+
+Random tests on more seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the five random tests of the V16 and V8 lists (uc1_line_rate, cut_through,
+backpressure_pause, tail_drop and reset_traffic) on ten seeds each besides those of the lists, 101 to
+110 on V16 and 201 to 210 on V8, with the seed of the random initial state changed with them. All
+100 runs passed. In uc1_line_rate the longest gap from tlast to the next first beat with the next
+frame queued was 23 cycles on V16 and 16 on V8, and the lowest mean egress rate was 0.970 and 0.973
+Gb/s per port. These seeds are not in the lists.
+
 Pushout and isolation tests
 ---------------------------
 
