@@ -118,8 +118,10 @@ holds with the eight-beat FIFO.
 
 When the next frame is already queued and ``egress_pause[p]`` is low, the next frame's first beat
 has tvalid high at most 43 cycles after the tlast beat of the previous frame is accepted. This is
-the time that eight beats and 20 bytes of preamble and gap take at 1 Gb/s (672 ns), so a full
-eight-beat sink covers the gap and line rate holds. A port that turns over alone takes about 9
+the time that eight full beats and 20 bytes of preamble and gap take at 1 Gb/s (672 ns). A full
+eight-beat sink whose last beat was full covers that gap, so line rate holds. When the last beat
+carries b bytes the sink holds 76 + b bytes of work, 39 to 43 cycles, and a gap near 43 cycles can
+leave the MAC idle for up to four cycles between frames. A port that turns over alone takes about 9
 cycles. A port needs one dequeue and two cell reads before its first beat, and the block makes one
 dequeue and one cell read per cycle, so when k ports turn over in the same cycle the last of them
 waits about 2k + 5 cycles (37 cycles for 16 ports). The gap stays within 24 cycles only while about
@@ -143,12 +145,18 @@ empty. Frames of one queue always leave in the order they were enqueued.
 The protected-class latency bound is the customer's: class 7 sees an enqueue-to-first-byte latency
 of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
 follows. Let a protected-class frame's last ingress beat be accepted in cycle T, with no earlier
-protected-class frame waiting for the same egress port. The frame is enqueued a few cycles after
-T, and a frame that the port chose before that is already in transmission. At the ports such a
-frame is one whose first beat comes no later than T + 32. Let E be T or, when the port is sending
-a frame at T or starts one by T + 32, the cycle in which that frame's tlast is accepted. The
-protected frame's first beat has tvalid high within 64 cycles after E, counting only cycles in
-which the port has ``egress_pause`` low and ``m_axis_tready`` high.
+protected-class frame waiting for the same egress port. While the buffer takes cells, the frame is
+appended to its queue at most A = 3 x NUM_PORTS + 4 cycles after T. Its last cell can wait one round
+of the write slot behind an earlier cell of its own frame and one round itself, the protected-class
+frames of other ports can be appended ahead of it, one per cycle, and four cycles of pipeline
+follow. A frame that the port chose before the append is the one frame already in transmission.
+
+Let t0 be the cycle in which the port accepts the tlast of the frame it is sending at T, or T when it
+is sending none. The frame that the port starts next counts as already in transmission when t0 is
+no later than T + A and its first beat comes at most 43 cycles after t0, the turnover bound of
+Egress streams. E is the tlast of that frame, or t0 when there is no such frame. The protected
+frame's first beat has tvalid high within 64 cycles after E, counting only cycles in which the port
+has ``egress_pause`` low and ``m_axis_tready`` high.
 
 Admission
 ---------
