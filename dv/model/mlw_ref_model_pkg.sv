@@ -27,6 +27,7 @@ package mlw_ref_model_pkg;
 
   // ADMISSION CONSTANTS
   localparam int MAX_FRAME_CELLS = 32;
+  localparam int ENTRY_RAISE_CYCLES = 43;  // H_e stays raised this long after an entry refusal
 
   typedef enum int {
     EV_INGRESS_CELL,
@@ -76,13 +77,16 @@ package mlw_ref_model_pkg;
     int copy_mask;
     int charge_queue;
     bit within_reserve;
-    bit exempt;  // tail drop: admitted on its charge queue's room
+    bit exempt;  // admitted on its charge queue's room
+    bit at_write;  // in flight at a RESERVE write in tail-drop mode
     int cells_written;
+    int cells_charged;
     bit charged[$];
     int queued_mask;  // egress ports whose copy is still queued
     int copy_read[int];  // egress port to cells read, while that copy is sent
     int cells_freed;
     bit certain;  // first-cell decision outside every margin
+    bit kept;  // never left, admitted at an open decision because a pushout may have taken it
     int ghost_cells;  // cells the block may still hold after an open drop
     longint ended;  // cycle of its last cell at the port
     string note;  // state at the first-cell decision
@@ -113,8 +117,17 @@ package mlw_ref_model_pkg;
     int ghost_cells;
     mlw_model_frame ghosts[$];
 
+    // Last logged pushout that may have taken a frame of which no copy left, or -1. In tail-drop
+    // mode an admitted frame is never cut, so a refused first cell of a frame without one wrote
+    // nothing.
+    longint gone_by[longint];
+    mlw_model_frame kept_frames[$];
+
     int cell_headroom;
     int entry_headroom;
+    int raised_entry_headroom;
+    longint entry_refused;  // last first cell with a copy refused for lack of an entry
+    longint entry_refused_view;  // the same in any of the three views
     int observed[longint];
 
     // Largest gap between the ports' view and the block's own state
@@ -144,6 +157,17 @@ package mlw_ref_model_pkg;
     mlw_model_frame frame_table[longint];
     mlw_model_frame arriving[$];
 
+    // RESERVE WRITES IN TAIL-DROP MODE
+    int reserve_raise;
+    int shortfall[];  // per written queue, a later write to the queue replaces it
+    int frames_at_write;  // frames in flight at a write that have not ended yet
+
+    // RESERVE writes of the whole log, in order
+    longint write_cycle[$];
+    int write_queue[$];
+    int write_value[$];
+    int next_write;
+
     // QUASI-LONGEST QUEUE
     int max_queue;
     int runner_up;
@@ -155,6 +179,7 @@ package mlw_ref_model_pkg;
     int drop_count[];
     int pushout_count[];
     int decisions;
+    int cell_decisions;
     int uncertain_decisions;
     int uncertain_first;
     int dropped_copies;
@@ -183,7 +208,9 @@ package mlw_ref_model_pkg;
       room_margin = used_margin + MAX_FRAME_CELLS;
       order_margin = 4 * ports + 32;
       cell_headroom = (cells / 4 < 32) ? cells / 4 : 32;
-      entry_headroom = 2 * ports;
+      entry_headroom = (cells / 4 < 2 * ports) ? cells / 4 : 2 * ports;
+      raised_entry_headroom = (45 - ports > 2 * ports) ? 45 - ports : 2 * ports;
+      if (raised_entry_headroom > cells / 4) raised_entry_headroom = cells / 4;
       reserve = new[num_queues];
       class_limit = new[num_classes];
       len = new[num_queues];
@@ -191,6 +218,7 @@ package mlw_ref_model_pkg;
       pending = new[num_queues];
       pending_frames = new[num_queues];
       used = new[num_queues];
+      shortfall = new[num_queues];
       queues = new[num_queues];
       drop_count = new[num_queues];
       pushout_count = new[num_queues];
@@ -215,12 +243,18 @@ package mlw_ref_model_pkg;
         pending[q] = 0;
         pending_frames[q] = 0;
         used[q] = 0;
+        shortfall[q] = 0;
         queues[q].items.delete();
       end
+      reserve_raise = 0;
+      frames_at_write = 0;
+      entry_refused = -1000;
+      entry_refused_view = -1000;
       frame_table.delete();
       arriving.delete();
       ghost_cells = 0;
       ghosts.delete();
+      kept_frames.delete();
       max_queue = 0;
       runner_up = 0;
       scan_pointer = 0;
@@ -233,6 +267,7 @@ package mlw_ref_model_pkg;
         pushout_count[q] = 0;
       end
       decisions = 0;
+      cell_decisions = 0;
       uncertain_decisions = 0;
       uncertain_first = 0;
       dropped_copies = 0;
@@ -293,6 +328,28 @@ package mlw_ref_model_pkg;
       return sum;
     endfunction
 
+    // A cell reaches the write slot some cycles after the port shows it, so a RESERVE write logged
+    // up to order_margin cycles later may already apply to it. The strict view takes the larger
+    // reserve and the lenient view the smaller.
+    function int held_view(int bias);
+      int sum = 0;
+      if (bias == 0 || next_write >= write_cycle.size() ||
+          write_cycle[next_write] > now + longint'(order_margin)) begin
+        return held_cells();
+      end
+      foreach (reserve[q]) begin
+        int value = reserve[q];
+        for (int i = next_write; i < write_cycle.size(); i++) begin
+          if (write_cycle[i] > now + longint'(order_margin)) break;
+          if (write_queue[i] != q) continue;
+          if ((bias < 0 && write_value[i] > value) || (bias > 0 && write_value[i] < value))
+            value = write_value[i];
+        end
+        if (value > used[q]) sum += value - used[q];
+      end
+      return sum;
+    endfunction
+
     function int free_entries();
       return num_cells - queued_entries - promised_entries;
     endfunction
@@ -318,10 +375,40 @@ package mlw_ref_model_pkg;
       return (f.cells_written < MAX_FRAME_CELLS) ? MAX_FRAME_CELLS - f.cells_written : 0;
     endfunction
 
+    // A frame that is not exempt is also owed the cells it charged, because once the reserve is
+    // used up those cells must come from the shared pool.
+    function int shared_rest(mlw_model_frame f);
+      return frame_rest(f) + f.cells_charged;
+    endfunction
+
     function int tail_rest();
       int sum = 0;
-      foreach (arriving[i]) if (!arriving[i].exempt) sum += frame_rest(arriving[i]);
+      foreach (arriving[i]) if (!arriving[i].exempt) sum += shared_rest(arriving[i]);
       return sum;
+    endfunction
+
+    function int flight_rest();
+      int sum = 0;
+      foreach (arriving[i]) sum += arriving[i].exempt ? frame_rest(arriving[i]) : shared_rest(arriving[i]);
+      return sum;
+    endfunction
+
+    function int owed(int q);
+      int sum = 0;
+      foreach (arriving[i]) begin
+        if (arriving[i].exempt && arriving[i].charge_queue == q) sum += frame_rest(arriving[i]);
+      end
+      return sum;
+    endfunction
+
+    function int shortfall_total();
+      int sum = 0;
+      foreach (shortfall[q]) sum += shortfall[q];
+      return sum;
+    endfunction
+
+    function int entry_headroom_at(longint refused);
+      return (now <= refused + longint'(ENTRY_RAISE_CYCLES)) ? raised_entry_headroom : entry_headroom;
     endfunction
 
     function int reserve_room(int q);
@@ -342,19 +429,21 @@ package mlw_ref_model_pkg;
     endfunction
 
     function void evaluate_first(mlw_model_frame f, int bias, output int mask, output bit write,
-                                 output bit exempt);
+                                 output bit exempt, output bit entry_short);
       int free_view = free_view_of(bias);
-      int shared_view = clamp(free_view - held_cells(), 0, num_cells);
+      int shared_view = clamp(free_view - held_view(bias), 0, num_cells);
       int entries_view = clamp(free_entries() + bias * entry_margin, 0, num_cells);
       int shared_entries_view = clamp(entries_view - held_entries(), 0, num_cells);
       int rest_view = clamp(tail_rest() - bias * tail_margin, 0, num_cells);
+      int flight_view = clamp(flight_rest() - bias * tail_margin, 0, num_cells);
       int max_key_view = key_of(exact_max(bias * length_margin), bias * length_margin);
       int taken = 0;
       bit inside_reserve = 1'b1;
       int charge_queue = -1;
-      mask   = 0;
-      write  = 1'b0;
+      mask = 0;
+      write = 1'b0;
       exempt = 1'b0;
+      entry_short = 1'b0;
 
       // Copy mask, ranked by destination port, each accepted copy taking one entry
       for (int p = 0; p < num_ports; p++) begin
@@ -367,8 +456,10 @@ package mlw_ref_model_pkg;
         length_view = (len[q] - bias * length_margin > 0) ? len[q] - bias * length_margin : 0;
         if (length_view + pending[q] >= class_limit[f.class_id]) refuse = 1'b1;
         outside = frames[q] + pending_frames[q] >= reserve[q];
-        if (entries_view - taken <= 0 || (outside && shared_entries_view - taken <= 0))
+        if (entries_view - taken <= 0 || (outside && shared_entries_view - taken <= 0)) begin
           refuse = 1'b1;
+          entry_short = 1'b1;
+        end
         if (!refuse) begin
           mask |= 1 << p;
           taken++;
@@ -385,22 +476,26 @@ package mlw_ref_model_pkg;
         if (!reserve_open(q, bias)) inside_reserve = 1'b0;
       end
 
-      // Pushout mode: the reserve path needs no first-cell check
+      // Exemption, decided in both modes: room on the charge queue, and free cells for every
+      // frame in flight
+      exempt = inside_reserve && free_view > 0 &&
+          reserve_room(charge_queue) + bias * room_margin >= MAX_FRAME_CELLS &&
+          free_view >= MAX_FRAME_CELLS + flight_view + shortfall_total();
+
+      // Pushout mode
       if (pushout_enable) begin
         if (inside_reserve && reserve_open(charge_queue, bias) && free_view > 0) write = 1'b1;
         else write = shared_view > 0 && (shared_view > cell_headroom || max_key_view > 0);
+        exempt &= write;
         return;
       end
 
-      // Tail-drop mode: exempt on the charge queue's room, or covered by shared free
-      if (inside_reserve && free_view > 0 && reserve_room(
-              charge_queue
-          ) + bias * room_margin >= MAX_FRAME_CELLS) begin
-        write  = 1'b1;
-        exempt = 1'b1;
+      // Tail-drop mode
+      if (exempt) begin
+        write = 1'b1;
         return;
       end
-      write = shared_view > 0 && shared_view >= MAX_FRAME_CELLS + rest_view;
+      write = shared_view > 0 && shared_view >= MAX_FRAME_CELLS + rest_view + shortfall_total();
     endfunction
 
     function bit reserve_open(int q, int bias);
@@ -410,18 +505,21 @@ package mlw_ref_model_pkg;
       return used_view < reserve[q];
     endfunction
 
+    // A raise keeps the cells it moved into held available to the frames in flight
     function bit evaluate_cell(mlw_model_frame f, int bias);
       int free_view = free_view_of(bias);
-      int shared_view = clamp(free_view - held_cells(), 0, num_cells);
       if (f.within_reserve && reserve_open(f.charge_queue, bias) && free_view > 0) return 1'b1;
-      return shared_view > 0;
+      return free_view - held_view(bias) + reserve_raise > 0;
     endfunction
 
     function void write_cell(mlw_model_frame f);
       bit charge;
       charge = f.within_reserve && used[f.charge_queue] < reserve[f.charge_queue] && free_cells > 0;
       f.charged.push_back(charge);
-      if (charge) used[f.charge_queue]++;
+      if (charge) begin
+        used[f.charge_queue]++;
+        f.cells_charged++;
+      end
       f.cells_written++;
       free_cells--;
       for (int p = 0; p < num_ports; p++) if (f.copy_mask[p]) pending[queue_of(p, f.class_id)]++;
@@ -439,6 +537,25 @@ package mlw_ref_model_pkg;
       end
     endfunction
 
+    // The raise and the shortfalls last until every frame in flight at a write has ended
+    function void end_flight(mlw_model_frame f);
+      foreach (arriving[i]) begin
+        if (arriving[i] == f) begin
+          arriving.delete(i);
+          break;
+        end
+      end
+      if (!f.at_write) return;
+      f.at_write = 1'b0;
+      frames_at_write--;
+      if (frames_at_write == 0) clear_reserve_write();
+    endfunction
+
+    function void clear_reserve_write();
+      reserve_raise = 0;
+      foreach (shortfall[q]) shortfall[q] = 0;
+    endfunction
+
     // Give back the cells of a frame that leaves before its last cell
     function void abandon(mlw_model_frame f);
       free_cells += f.cells_written;
@@ -451,12 +568,7 @@ package mlw_ref_model_pkg;
         pending_frames[q]--;
         promised_entries--;
       end
-      foreach (arriving[i]) begin
-        if (arriving[i] == f) begin
-          arriving.delete(i);
-          break;
-        end
-      end
+      end_flight(f);
     endfunction
 
     function int seen_mask(longint key);
@@ -472,6 +584,7 @@ package mlw_ref_model_pkg;
       int mask_strict, mask_loose, mask;
       bit write_strict, write_loose, write;
       bit exempt_strict, exempt_loose, exempt;
+      bit short_strict, short_loose, short_own;
       int seen;
       f.key = event_in.frame;
       f.port = event_in.port;
@@ -484,19 +597,23 @@ package mlw_ref_model_pkg;
         return;
       end
 
-      evaluate_first(f, -1, mask_strict, write_strict, exempt_strict);
-      evaluate_first(f, 1, mask_loose, write_loose, exempt_loose);
-      evaluate_first(f, 0, mask, write, exempt);
+      evaluate_first(f, -1, mask_strict, write_strict, exempt_strict, short_strict);
+      evaluate_first(f, 1, mask_loose, write_loose, exempt_loose, short_loose);
+      evaluate_first(f, 0, mask, write, exempt, short_own);
+      if (short_own) entry_refused = now;
+      if (short_strict || short_loose || short_own) entry_refused_view = now;
       decisions++;
       seen = seen_mask(f.key);
       f.note = $sformatf(
-          "class %0d dest %0h at cycle %0d: free %0d, held %0d, shared free %0d, largest key %0d, %s%s, copy mask %0h or %0h",
+          "class %0d dest %0h at cycle %0d: free %0d, held %0d, shared free %0d, rest %0d, shortfall %0d, largest key %0d, %s%s, copy mask %0h or %0h",
           f.class_id,
           f.dest,
           event_in.cycle,
           free_cells,
           held_cells(),
           shared_free(),
+          tail_rest(),
+          shortfall_total(),
           key_of(
               exact_max(0), 0
           ),
@@ -512,6 +629,12 @@ package mlw_ref_model_pkg;
         if (follow_observed) begin
           mask = mask_strict | (mask_loose & seen);
           if (write_strict != write_loose) write = (seen != 0);
+          if (seen == 0 && pushout_events && may_be_stored(f)) begin
+            mask = mask_loose;
+            write = write_loose;
+            f.kept = 1'b1;
+            kept_frames.push_back(f);
+          end
         end
       end
       if (tracing()) begin
@@ -522,7 +645,7 @@ package mlw_ref_model_pkg;
       if (mask == 0 || !write) begin
         f.state = FRAME_DROPPED;
         count_drops(f, f.dest);
-        if (!f.certain && follow_observed) begin
+        if (!f.certain && follow_observed && (pushout_enable || may_be_stored(f))) begin
           track_ghost(f, 1);
           if (event_in.last) end_ghost(f, event_in.cycle);
         end
@@ -563,9 +686,10 @@ package mlw_ref_model_pkg;
       write_strict = evaluate_cell(f, -1);
       write_loose = evaluate_cell(f, 1);
       write = evaluate_cell(f, 0);
+      cell_decisions++;
       if (write_strict != write_loose) begin
         uncertain_decisions++;
-        if (follow_observed) write = (seen_mask(f.key) != 0);
+        if (follow_observed) write = (seen_mask(f.key) != 0) || f.kept;
       end
       if (tracing()) begin
         $display(
@@ -597,8 +721,49 @@ package mlw_ref_model_pkg;
     endfunction
 
     function void end_ghost(mlw_model_frame f, longint cycle);
+      if (pushout_events && last_pushout(f) < now) begin
+        track_ghost(f, -f.ghost_cells);
+        return;
+      end
       f.ended = cycle;
       ghosts.push_back(f);
+    endfunction
+
+    function bit may_be_stored(mlw_model_frame f);
+      return !pushout_events || last_pushout(f) >= 0;
+    endfunction
+
+    function longint last_pushout(mlw_model_frame f);
+      return gone_by.exists(f.key) ? gone_by[f.key] : -1;
+    endfunction
+
+    // A frame kept for a pushout that the model did not place on it was dropped by the block
+    function void expire_kept();
+      for (int i = 0; i < kept_frames.size(); i++) begin
+        mlw_model_frame f = kept_frames[i];
+        if (last_pushout(f) >= now || f.state == FRAME_ARRIVING) continue;
+        if (f.state == FRAME_STORED) begin
+          for (int p = 0; p < num_ports; p++) begin
+            if (!f.queued_mask[p]) continue;
+            void'(unlink(f, p));
+            drop_count[queue_of(p, f.class_id)]++;
+            dropped_copies++;
+          end
+          release_cells(f);
+        end
+        kept_frames.delete(i);
+        i--;
+      end
+    endfunction
+
+    // A stored frame is gone after the last pushout that could have taken it
+    function void expire_ghosts();
+      for (int i = 0; i < ghosts.size(); i++) begin
+        if (last_pushout(ghosts[i]) >= now) continue;
+        track_ghost(ghosts[i], -ghosts[i].ghost_cells);
+        ghosts.delete(i);
+        i--;
+      end
     endfunction
 
     function bit ghost_in_queue(mlw_model_frame g, int q);
@@ -616,12 +781,7 @@ package mlw_ref_model_pkg;
     endfunction
 
     function void append(mlw_model_frame f);
-      foreach (arriving[i]) begin
-        if (arriving[i] == f) begin
-          arriving.delete(i);
-          break;
-        end
-      end
+      end_flight(f);
       f.state = FRAME_STORED;
       f.ended = now;
       for (int p = 0; p < num_ports; p++) begin
@@ -658,11 +818,14 @@ package mlw_ref_model_pkg;
       return 1'b1;
     endfunction
 
+    // A frame's cells are freed together after its last copy. The port has two cells of a copy
+    // ahead of its output, so the last cell is read about when the port finishes the third from
+    // last.
     function void release_cells(mlw_model_frame f);
-      int limit = f.cells_written;
-      if (f.queued_mask != 0) limit = 0;
-      foreach (f.copy_read[p]) if (f.copy_read[p] < limit) limit = f.copy_read[p];
-      while (f.cells_freed < limit) begin
+      int read_out = (f.cells_written > 2) ? f.cells_written - 2 : 0;
+      if (f.queued_mask != 0) return;
+      foreach (f.copy_read[p]) if (f.copy_read[p] < read_out) return;
+      while (f.cells_freed < f.cells_written) begin
         free_cells++;
         if (f.charged[f.cells_freed]) used[f.charge_queue]--;
         f.cells_freed++;
@@ -710,7 +873,7 @@ package mlw_ref_model_pkg;
         if (!pushout_enable) return;
         victim = victim_queue();
         if (key_of(victim, 0) <= 0) return;
-        if (shared_free() > cell_headroom && shared_entries() > entry_headroom) return;
+        if (shared_free() > cell_headroom && shared_entries() > entry_headroom_at(entry_refused)) return;
         longest = len[exact_max(0)];
         victim_ratio_sum += (longest > 0) ? real'(len[victim]) / real'(longest) : 1.0;
         victim_ratio_count++;
@@ -728,7 +891,7 @@ package mlw_ref_model_pkg;
     function void follow_pushout();
       if (!pushout_enable) return;
       if (shared_free() > cell_headroom + cell_margin &&
-          shared_entries() > entry_headroom + entry_margin) begin
+          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin) begin
         return;
       end
       for (int q = 0; q < num_queues; q++) begin
@@ -762,7 +925,7 @@ package mlw_ref_model_pkg;
       if (!follow_observed) return;
       shared_low = clamp(free_cells - ghost_cells - held_cells(), 0, num_cells);
       if (shared_low > cell_headroom + cell_margin &&
-          shared_entries() > entry_headroom + entry_margin) begin
+          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin) begin
         pushouts_above_headroom++;
         if (shared_low > worst_pushout_shared_free) worst_pushout_shared_free = shared_low;
       end
@@ -790,7 +953,34 @@ package mlw_ref_model_pkg;
       else if (addr >= REG_CLASS_LIMIT && addr < REG_CLASS_LIMIT + 4 * num_classes)
         class_limit[(addr-REG_CLASS_LIMIT)/4] = data & COUNT_MASK;
       else if (addr >= REG_RESERVE && addr < REG_RESERVE + 4 * num_queues)
-        reserve[(addr-REG_RESERVE)/4] = data & COUNT_MASK;
+        write_reserve((addr - REG_RESERVE) / 4, data & COUNT_MASK);
+    endfunction
+
+    // In tail-drop mode a write keeps what the frames in flight were admitted with. The raise
+    // adds up over writes, and a later write to a queue replaces that queue's shortfall.
+    function void write_reserve(int q, int value);
+      int held_before = (reserve[q] > used[q]) ? reserve[q] - used[q] : 0;
+      int held_after = (value > used[q]) ? value - used[q] : 0;
+      int owed_now;
+      if (next_write < write_cycle.size()) next_write++;
+      reserve[q] = value;
+      if (pushout_enable) return;
+      if (arriving.size() == 0) begin
+        clear_reserve_write();
+        return;
+      end
+      if (held_after > held_before) reserve_raise += held_after - held_before;
+      owed_now = owed(q);
+      shortfall[q] = (owed_now > held_after) ? owed_now - held_after : 0;
+      foreach (arriving[i]) begin
+        if (arriving[i].at_write) continue;
+        arriving[i].at_write = 1'b1;
+        frames_at_write++;
+      end
+      if (tracing()) begin
+        $display("model cycle %0d: queue %0d reserve %0d, raise %0d, shortfall %0d, %0d frames in flight",
+                 now, q, value, reserve_raise, shortfall_total(), frames_at_write);
+      end
     endfunction
 
     function void check_register(mlw_model_event event_in);
@@ -880,6 +1070,10 @@ package mlw_ref_model_pkg;
 
     function void handle(mlw_model_event event_in);
       advance(event_in.cycle);
+      if (pushout_events) begin
+        expire_ghosts();
+        expire_kept();
+      end
       case (event_in.kind)
         EV_INGRESS_CELL: begin
           if (event_in.cell_index == 0) first_cell(event_in);
@@ -902,16 +1096,117 @@ package mlw_ref_model_pkg;
       else if (!pushout_events) follow_pushout();
     endfunction
 
+    // Queues are first in, first out, and a pushout takes the head. A copy that never left was
+    // stored only if a pushout of its queue came after its last cell and before the first beat of
+    // a copy that was surely appended after it, and it is gone after the last such pushout.
+    function void find_storable(mlw_model_event log[$]);
+      longint ended[longint];
+      int class_of[longint];
+      int dest_of[longint];
+      longint sent_end[][$];
+      longint sent_first[][$];
+      longint pushed[][$];
+      longint first_after[][$];
+      sent_end = new[num_queues];
+      sent_first = new[num_queues];
+      pushed = new[num_queues];
+      first_after = new[num_queues];
+      gone_by.delete();
+
+      // Ends, departures and pushouts per queue
+      foreach (log[i]) begin
+        mlw_model_event e = log[i];
+        case (e.kind)
+          EV_INGRESS_CELL: begin
+            if (e.cell_index == 0) begin
+              class_of[e.frame] = e.class_id;
+              dest_of[e.frame] = e.dest;
+            end
+            if (e.last && !e.error) ended[e.frame] = e.cycle;
+          end
+          EV_EGRESS_FIRST: begin
+            if (ended.exists(e.frame)) begin
+              int q = queue_of(e.port, class_of[e.frame]);
+              sent_end[q].push_back(ended[e.frame]);
+              sent_first[q].push_back(e.cycle);
+            end
+          end
+          EV_PUSHOUT: pushed[e.queue].push_back(e.cycle);
+          default: ;
+        endcase
+      end
+
+      // Earliest first beat among the copies that ended at or after each position
+      foreach (sent_end[q]) begin
+        int order[$];
+        longint best;
+        order.delete();
+        best = longint'(1) << 62;
+        for (int i = 0; i < sent_end[q].size(); i++) order.push_back(i);
+        order.sort(i) with (sent_end[q][i]);
+        first_after[q] = {};
+        foreach (order[i]) first_after[q].push_back(0);
+        for (int i = order.size() - 1; i >= 0; i--) begin
+          if (sent_first[q][order[i]] < best) best = sent_first[q][order[i]];
+          first_after[q][i] = best;
+        end
+        sent_end[q].sort();
+      end
+
+      foreach (ended[key]) begin
+        if (seen_mask(key) != 0) continue;
+        gone_by[key] = -1;
+        for (int p = 0; p < num_ports; p++) begin
+          int q;
+          longint limit;
+          int index;
+          if (!dest_of[key][p]) continue;
+          q = queue_of(p, class_of[key]);
+          index = first_index_above(sent_end[q], ended[key] + longint'(order_margin));
+          limit = (index < sent_end[q].size()) ? first_after[q][index] : longint'(1) << 62;
+          index = first_index_above(pushed[q], limit) - 1;
+          if (index >= 0 && pushed[q][index] >= ended[key] && pushed[q][index] > gone_by[key])
+            gone_by[key] = pushed[q][index];
+        end
+      end
+    endfunction
+
+    // First position of a sorted list that holds a value above the bound
+    function int first_index_above(longint values[$], longint bound);
+      int low = 0;
+      int high = values.size();
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (values[middle] > bound) high = middle;
+        else low = middle + 1;
+      end
+      return low;
+    endfunction
+
     // Replay a test's events. Copies still queued at the end were never sent by the block.
     function void run(mlw_model_event log[$]);
       clear_results();
       reset_config();
       reset_state();
       now = 0;
+      if (pushout_events) find_storable(log);
+      write_cycle.delete();
+      write_queue.delete();
+      write_value.delete();
+      next_write = 0;
+      foreach (log[i]) begin
+        if (log[i].kind != EV_CONFIG || log[i].addr < REG_RESERVE ||
+            log[i].addr >= REG_RESERVE + 4 * num_queues) begin
+          continue;
+        end
+        write_cycle.push_back(log[i].cycle);
+        write_queue.push_back((log[i].addr - REG_RESERVE) / 4);
+        write_value.push_back(log[i].data & COUNT_MASK);
+      end
       foreach (log[i]) handle(log[i]);
       foreach (queues[q]) begin
         foreach (queues[q].items[i]) begin
-          if (follow_observed && failures.size() < 16) begin
+          if (follow_observed && !queues[q].items[i].kept && failures.size() < 16) begin
             failures.push_back($sformatf(
                                "%s: model admits its copy for queue %0d, but the block never sent it (%s)",
                                frame_name(
