@@ -88,18 +88,34 @@ an internal reset, the in-reset checks start one clock edge after the first rese
 Reference model
 ---------------
 
-The model follows the admission rules of the specification frame by frame, with the headroom H of
-32 cells (8 in the small build) and H_e of 2 x NUM_PORTS entries. Copies of a frame are ranked by
-destination port for entries, and under tail drop a frame within reserve is exempt from the
-shared-free check only on its charge queue's room. The model does not yet follow three later rules
-of the specification: the raise of H_e for a frame period after an entry refusal, the raise and
-shortfall of RESERVE writes in tail-drop mode, and the free-cell condition on exemption. Decisions
-that these rules change fall inside the model's margins in the tests that pass, and the admission
-checker and unit tests check the rules themselves. It keeps ``free``,
+The model follows the admission rules of the specification frame by frame. It keeps ``free``,
 ``len``, ``frames``, ``pending``, ``pending frames``, ``used``, held cells and entries, keys, the
-copy mask, the charge queue and the within-reserve state of every frame, and it charges cells to the
-reserve cell by cell. Cells of a copy are released as the egress port reads them, and the cells of
-a frame are freed when the last copy has read them.
+copy mask, the charge queue and the within-reserve and exempt state of every frame, and it charges
+cells to the reserve cell by cell. Copies of a frame are ranked by destination port for entries.
+
+A frame's cells are freed together once its last copy has been pushed out or read. A port holds two
+cells of a copy ahead of its output, so the model takes the read of the last cell to come when the
+port has sent all but the last two cells.
+
+The headroom H is 32 cells (8 in the small build). The entry headroom H_e is 2 x NUM_PORTS entries,
+and for 43 cycles after a first cell had a copy refused for lack of an entry it is 45 - NUM_PORTS
+where that is larger, each capped at NUM_CELLS / 4. Only V8 sees the raised value (37 in place of
+16).
+
+Exemption is decided at every first cell, in both modes. A frame within reserve is exempt when its
+charge queue's room is at least 32 cells and free covers 32 cells, the rest of every frame in flight
+and the shortfall. For a frame that is not exempt the rest includes the cells it has charged.
+
+A RESERVE write in tail-drop mode keeps what the frames in flight were admitted with:
+
+* the rise of held that the write causes is added to the raise, and a later cell that is not
+  charged is written while free is above held less the raise;
+* the written queue's shortfall is set to the owed cells of its exempt frames in flight that the
+  new reserve no longer covers. It replaces that queue's earlier shortfall, and the shortfalls of
+  different queues add up. First cells that take the tail-drop check, and the free-cell condition
+  of exemption, also need the shortfall;
+* the raise and every shortfall return to zero once every frame in flight at any such write has
+  ended. A write in pushout mode leaves both as they are.
 
 The model is fed by an event log that the monitors write in cycle order:
 
@@ -144,6 +160,23 @@ the block until its last cell, and the block may then hold it until a pushout. I
 count against free in the strict view until a pushout of its queue finds no other copy for the
 model to remove, or until a frame of the same queue that ended more than ``4 x NUM_PORTS + 32``
 cycles after it is sent. Pushout takes the head, so a stored frame is gone by then.
+
+The pushout harness logs the block's pushouts, which settles most of these frames. Queues are first
+in, first out, so a frame that never left can have been stored only if a pushout of one of its
+queues was logged after its last cell and before the first beat of a copy of that queue whose frame
+ended more than the same margin later, and it is gone after the last such pushout. Before the
+replay the model finds that last pushout for every frame that never left.
+
+* A frame that has one is admitted at an open decision, and a logged pushout then removes it. In
+  pushout mode the block pushes out far more frames than it drops. If no pushout has been placed on
+  the frame by that last pushout, the block dropped it, and the model drops it then.
+* A frame that has none is dropped. Its cells count in the strict view while it arrives in pushout
+  mode, and not at all when its first cell was refused in tail-drop mode, because the block never
+  cuts a frame it admitted in that mode.
+
+A cell reaches the write slot some cycles after the port shows it, so a RESERVE write logged up to
+``4 x NUM_PORTS + 32`` cycles after the cell may already apply to its decision. Within that window
+the strict view takes the larger of the old and new reserve and the lenient view the smaller.
 
 Victim selection runs in two modes on the same event order. The exact mode takes a queue of the
 largest key. The quasi mode keeps Max by one comparison on each append and removal, and a scan of
@@ -391,6 +424,16 @@ tail_drop_reserves (V16, V8)     Pushout disabled and every port paused. Raise: 
                                  0 after 200 cycles, and every other source then sends two maximum frames.
                                  No frame of either group may be lost, and the model must find each of them
                                  admitted outside every margin
+reserve_cut_repeat (V16, V8)     Pushout disabled and every port paused, shared free at 40. NUM_PORTS / 2
+                                 maximum frames start exempt on a RESERVE of 16 x NUM_PORTS + 64, and
+                                 200 cycles later that RESERVE is written 0, back, 0, back and 0, 20 cycles
+                                 apart. An idle reserve then sets shared free to 35 x NUM_PORTS / 2 +
+                                 5 x NUM_PORTS + 104 (464 in V16, 284 in V8), which covers one shortfall
+                                 with the model's margins but not the three shortfalls added up. A maximum
+                                 frame on another queue is then offered while the exempt frames arrive, and
+                                 another after they have ended. No exempt frame may be lost, both probes
+                                 must be sent, and the model must find every one of them admitted outside
+                                 every margin
 protected_turnover (V16, V8)     Plain sinks hold tready low while every port presents a one-cell frame. A
                                  maximum frame is then queued on every port, and a protected frame of 64, 128
                                  or 512 bytes behind it on one port. tready rises on every port in one cycle,

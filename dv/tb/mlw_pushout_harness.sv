@@ -716,12 +716,14 @@ module mlw_pushout_harness
     if (!$value$plusargs("MODEL_TRACE_TO=%d", model.trace_to)) model.trace_to = model.trace_from + 2000;
     model.run(scoreboard.events);
     figure("model following the ports, drops and pushouts", $sformatf(
-           "%0d and %0d, %0d of %0d decisions within the timing margin, %0d pushouts of copies it had dropped",
-           model.dropped_copies,
-           model.pushouts,
-           model.uncertain_decisions,
+           "%0d and %0d, %0d pushouts of copies it had dropped", model.dropped_copies,
+           model.pushouts, model.unplaced_pushouts));
+    figure("admission decisions checked exactly, first cells and later cells", $sformatf(
+           "%0d of %0d and %0d of %0d",
+           model.decisions - model.uncertain_first,
            model.decisions,
-           model.unplaced_pushouts
+           model.cell_decisions - (model.uncertain_decisions - model.uncertain_first),
+           model.cell_decisions
            ));
     figure("pushouts where the model's pool was above the headroom by more than the margin", $sformatf(
            "%0d, largest shared free %0d", model.pushouts_above_headroom,
@@ -1718,6 +1720,108 @@ module mlw_pushout_harness
     pass();
   endtask
 
+  // REPEATED RESERVE WRITES UNDER TAIL DROP
+  localparam int REPEAT_DELAY = 200;  // about six cells of each charged frame
+  localparam int REPEAT_GAP = 20;
+  localparam int REPEAT_WRITES = 5;  // cut, raise, cut, raise, cut
+
+  // Shared free for the probe. It lies above one shortfall plus the model's free-cell and tail
+  // margins, so the model admits the probe for certain, and below the sum of the three cuts'
+  // shortfalls.
+  function automatic int probe_shared_free(int charged_count);
+    return 35 * charged_count + 5 * NUM_PORTS + 104;
+  endfunction
+
+  // Shared free moved by the reserve of an idle queue, without the exact check, because the
+  // charged frames keep writing cells from the shared pool
+  task automatic move_shared_free(int idle_queue, int target);
+    int value;
+    read_shared_free(value);
+    if (reserve_now[idle_queue] + value - target < 0) begin
+      fail($sformatf("testbench: the idle reserve of %0d cannot lift shared free from %0d to %0d",
+                     reserve_now[idle_queue], value, target));
+    end
+    config_write(REG_RESERVE + 4 * idle_queue, reserve_now[idle_queue] + value - target);
+  endtask
+
+  task automatic test_reserve_cut_repeat();
+    int idle = queue_of(NUM_PORTS - 1, 0);
+    int charged_queue = queue_of(NUM_PORTS - 2, 1);
+    int charged_count = NUM_PORTS / 2;
+    int charged_reserve = MAX_FRAME_CELLS * charged_count + 64;
+    int value;
+    mlw_frame charged[$];
+    mlw_frame probe_inside;
+    mlw_frame probe_after;
+    int charged_lost = 0;
+    longint last_write;
+    watchdog_limit = 400_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= '1;
+    traffic_enable <= 1'b1;
+    config_write(REG_CONTROL, 0);
+    pushout_forbidden_from = cycle + 1;
+    pushout_forbidden_until = longint'(1) << 62;
+
+    // Pool at its tail-drop limit, with enough of it in the idle reserve to set the probe's shared
+    // free later, and maximum frames charged to one queue's reserve
+    config_write(REG_RESERVE + 4 * charged_queue, charged_reserve);
+    fill_pool(CUT_SHARED_FREE + probe_shared_free(charged_count));
+    set_shared_free(idle, CUT_SHARED_FREE);
+    traffic.paced = 1'b1;
+    for (int s = 0; s < charged_count; s++) begin
+      charged.push_back(traffic.make_frame(s, FRAME_MAX_BYTES, 1, 1 << (NUM_PORTS - 2)));
+      traffic.add_directed(charged[s]);
+    end
+    repeat (REPEAT_DELAY) @(posedge clk);
+
+    // Cut and raise the charged queue's reserve while its frames are in flight
+    for (int i = 0; i < REPEAT_WRITES; i++) begin
+      config_write(REG_RESERVE + 4 * charged_queue, (i % 2 == 0) ? 0 : charged_reserve);
+      last_write = cycle;
+      if (i < REPEAT_WRITES - 1) repeat (REPEAT_GAP) @(posedge clk);
+    end
+
+    // A maximum frame on another queue while the charged frames are still arriving
+    move_shared_free(idle, probe_shared_free(charged_count));
+    read_shared_free(value);
+    probe_inside = traffic.make_frame(charged_count, FRAME_MAX_BYTES, 2, 1 << (charged_count + 1));
+    traffic.add_directed(probe_inside);
+    figure("shared free at the probe", $sformatf(
+           "%0d, %0d RESERVE writes to queue %0d ending in cycle %0d", value, REPEAT_WRITES,
+           charged_queue, last_write));
+
+    // Another once every frame in flight at the writes has ended
+    wait_ingress_idle();
+    probe_after = traffic.make_frame(charged_count + 1, FRAME_MAX_BYTES, 2, 1 << (charged_count + 2));
+    traffic.add_directed(probe_after);
+    wait_ingress_idle();
+    config_write(REG_RESERVE + 4 * idle, 0);
+    drain();
+    check_statistics();
+
+    foreach (charged[i]) if (charged[i].delivered == 0) charged_lost++;
+    figure("charged frames cut, probes sent in flight and after", $sformatf(
+           "%0d of %0d, %0d and %0d", charged_lost, charged.size(), probe_inside.delivered != 0,
+           probe_after.delivered != 0));
+    run_model();
+    foreach (charged[i]) require_certain(charged[i]);
+    require_certain(probe_inside);
+    require_certain(probe_after);
+    if (charged_lost != 0) begin
+      fail($sformatf("%0d of %0d frames charged to queue %0d were cut by the RESERVE writes",
+                     charged_lost, charged.size(), charged_queue));
+    end
+    if (probe_inside.delivered == 0) begin
+      fail($sformatf("%s was refused after the repeated RESERVE writes", frame_name(probe_inside)));
+    end
+    if (probe_after.delivered == 0) begin
+      fail($sformatf("%s was refused after the frames in flight had ended", frame_name(probe_after)));
+    end
+    report_model();
+    pass();
+  endtask
+
   // The model must find a group frame admitted at its first cell outside every margin
   function automatic void require_certain(mlw_frame f);
     if (!model.frame_table.exists(f.key) || !model.frame_table[f.key].certain ||
@@ -1943,6 +2047,7 @@ module mlw_pushout_harness
       "hot_spot_multicast": test_hot_spot_multicast((cycles != 0) ? cycles : 150_000);
       "release_during_pushout": test_release_during_pushout();
       "tail_drop_reserves": test_tail_drop_reserves();
+      "reserve_cut_repeat": test_reserve_cut_repeat();
       "protected_turnover": test_protected_turnover();
       default: fail($sformatf("no test named %s", test));
     endcase
