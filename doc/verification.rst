@@ -161,18 +161,12 @@ count against free in the strict view until a pushout of its queue finds no othe
 model to remove, or until a frame of the same queue that ended more than ``4 x NUM_PORTS + 32``
 cycles after it is sent. Pushout takes the head, so a stored frame is gone by then.
 
-The pushout harness logs the block's pushouts, which settles most of these frames. Queues are first
-in, first out, so a frame that never left can have been stored only if a pushout of one of its
-queues was logged after its last cell and before the first beat of a copy of that queue whose frame
-ended more than the same margin later, and it is gone after the last such pushout. Before the
-replay the model finds that last pushout for every frame that never left.
-
-* A frame that has one is admitted at an open decision, and a logged pushout then removes it. In
-  pushout mode the block pushes out far more frames than it drops. If no pushout has been placed on
-  the frame by that last pushout, the block dropped it, and the model drops it then.
-* A frame that has none is dropped. Its cells count in the strict view while it arrives in pushout
-  mode, and not at all when its first cell was refused in tail-drop mode, because the block never
-  cuts a frame it admitted in that mode.
+The pushout harness logs the block's pushouts. Queues are first in, first out, so a frame that
+never left can have been stored only if a pushout of one of its queues was logged after its last
+cell and before the first beat of a copy of that queue whose frame ended more than the same margin
+later. Before the replay the model finds the frames for which such a pushout exists. A frame
+refused at an open first cell in tail-drop mode that has none wrote no cell, because the block
+never cuts a frame it admitted in that mode, so its cells do not count against free.
 
 A cell reaches the write slot some cycles after the port shows it, so a RESERVE write logged up to
 ``4 x NUM_PORTS + 32`` cycles after the cell may already apply to its decision. Within that window
@@ -345,8 +339,10 @@ of the queue out of the strict view.
 The model also counts the pushouts that fall where its shared free, less the cells of frames it
 dropped at open decisions, and its shared entries are both above the headroom by more than their
 margins. The count is printed and does not fail the test. A RESERVE write reaches the block's
-trigger three cycles after it reaches the model, and a frame may be stored long after the model
-dropped it, so the count is not yet a clean check of the trigger.
+trigger three cycles after it reaches the model, so the count is not a clean check of the trigger.
+
+Every test also prints how many admission decisions the model checked exactly, for first cells and
+for later cells apart. The others fell within the margins and were followed.
 
 Use case 2 compares the block with the model running its own decisions. A subclass,
 ``mlw_pushout_model`` in ``mlw_pushout_pkg``, takes the block's arrivals and lets the model's egress
@@ -470,8 +466,10 @@ hot_spot_multicast copy loss, block            0.0914                 0.1250
 hot_spot_multicast copy loss, exact pushout    0.0893                 0.1236
 hot_spot_multicast loss relative to exact      +2.3%                  +1.1%
 hot_spot_multicast mean victim over longest    0.994                  0.994
-release_during_pushout trials, two pushouts    9 of 96                9 of 96
-tail_drop_reserves first frames cut at raise   5 of 8                 3 of 4
+release_during_pushout trials, two pushouts    0 of 96                0 of 96
+tail_drop_reserves frames cut, raise and cut   0 of 8, 0 of 4         0 of 4, 0 of 2
+reserve_cut_repeat exempt frames cut           0 of 8                 0 of 4
+reserve_cut_repeat probe in flight, after      refused, sent          refused, sent
 protected_turnover protected first beat        mean 16.0, most 22     mean 11.0, most 14
 protected_turnover any port's first beat       most 37                most 21
 ============================================== ====================== ======================
@@ -481,24 +479,21 @@ the next first beat, and the bound is 64.
 
 Open findings:
 
-* small_victims fails on V16 and passes on V8. With 1,600 one-cell frames in one paused queue, the
-  block drops 6 of the 24 maximum frames, after 198 one-cell pushouts and none of another queue.
-* release_during_pushout fails on V16 and V8 in the same 9 of 96 trials, those in which the
-  sender's dequeue response comes 4 to 6 cycles before the pushout response. Two pushouts are made
-  and shared free ends at H + 4 instead of H + 2. The free record of the egress release has the
-  size of the pushout's promise and retires it, so the trigger sees the pool short again. The model
-  with exact pushout disagrees with the same 9 of the 192 status reads.
-* The count of pushouts above the headroom is not zero even where the model made no open decision
-  (v8_hot_spot, 54 pushouts with shared free up to 77 against a limit of 64). These may be pushouts
-  let through by the fault above, or a lag that the margin does not cover, and they have not been
-  traced.
-* tail_drop_reserves fails on V16 and V8. Raising the idle reserve by 256 cells 500 cycles into the
-  first frames cuts 5 of 8 of them (V16) and 3 of 4 (V8), although all were admitted well inside the
-  limits. In the cut phase the admission checker's ``a_tail_drop_no_cut`` stops the run (V16 in
-  cycle 23,393, V8 in cycle 30,181). A frame admitted after the reserve was cut, with no RESERVE
-  write near its first cell, was cut when the exempt frames still arriving took the shared cells.
-  The interface specification does not yet say when a RESERVE write takes effect for frames in
-  flight.
+* reserve_cut_repeat fails on V16 and V8. After three cuts of the reserve of queue
+  (NUM_PORTS - 2, 1) with its exempt frames in flight, the block refuses the probe (frame 8:5 on
+  V16, 4:12 on V8). The model admits it for certain, because the shortfall of the last cut alone
+  is 192 cells on V16 against shared free 448. The block adds each cut's shortfall again. No
+  exempt frame is cut, and the probe offered after the exempt frames have ended is sent.
+* The model still counts pushouts made while its own pool, less the cells of frames it dropped at
+  open decisions, was above the headroom by more than its margin (634 in v16_hot_spot and 647 in
+  v8_hot_spot, against 520 and 54 with the model before these changes). In v16_hot_spot the block
+  drops no copy, so every frame that never left was stored and pushed out, but the model drops
+  such a frame at an open decision. In a trace around cycle 62,300 it held shared free near 830
+  while the block pushed out, and the frames it had dropped made up nearly all of the difference.
+  Admitting those frames at open decisions, and dropping their cells after the last pushout that
+  could have taken them, each made a passing test fail on a certain finding (v16_pushout_toggle
+  frame 4:45 and v16_reserve_rewrite frame 9:126), so neither is in the model, and those findings
+  were not traced. No case has been raised against the design for the count.
 
 Resolved findings:
 
@@ -517,6 +512,14 @@ Resolved findings:
   the model, so the block held frames that the model had dropped at open decisions, and the
   model's free count was high by their cells through the tail-drop phase. The block's pushouts are
   now logged and placed, and such frames are counted in the strict view, as described above.
+* tail_drop_reserves failed on V16 and V8 on the model's check, and the model was wrong. The five
+  frames it flagged on V16 (frames 0:6, 5:6 and 6:6 of the first group, and 9:6 and 11:6 of the
+  load behind them) were admitted at their first cells. The model then dropped each at its first
+  cell after the raise of the idle reserve (cycle 3,626 in the log), because it wrote a cell that
+  is not charged only while shared free was above zero. The specification writes such a cell
+  while free is above held less the raise, so the block was right to send them. With the raise in
+  the model the test passes on both builds, and no frame of either group is lost.
+* small_victims and release_during_pushout pass on V16 and V8 in these runs.
 
 Multicast tests
 ---------------

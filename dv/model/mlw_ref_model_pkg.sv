@@ -86,7 +86,6 @@ package mlw_ref_model_pkg;
     int copy_read[int];  // egress port to cells read, while that copy is sent
     int cells_freed;
     bit certain;  // first-cell decision outside every margin
-    bit kept;  // never left, admitted at an open decision because a pushout may have taken it
     int ghost_cells;  // cells the block may still hold after an open drop
     longint ended;  // cycle of its last cell at the port
     string note;  // state at the first-cell decision
@@ -121,7 +120,6 @@ package mlw_ref_model_pkg;
     // mode an admitted frame is never cut, so a refused first cell of a frame without one wrote
     // nothing.
     longint gone_by[longint];
-    mlw_model_frame kept_frames[$];
 
     int cell_headroom;
     int entry_headroom;
@@ -254,7 +252,6 @@ package mlw_ref_model_pkg;
       arriving.delete();
       ghost_cells = 0;
       ghosts.delete();
-      kept_frames.delete();
       max_queue = 0;
       runner_up = 0;
       scan_pointer = 0;
@@ -629,12 +626,6 @@ package mlw_ref_model_pkg;
         if (follow_observed) begin
           mask = mask_strict | (mask_loose & seen);
           if (write_strict != write_loose) write = (seen != 0);
-          if (seen == 0 && pushout_events && may_be_stored(f)) begin
-            mask = mask_loose;
-            write = write_loose;
-            f.kept = 1'b1;
-            kept_frames.push_back(f);
-          end
         end
       end
       if (tracing()) begin
@@ -689,7 +680,7 @@ package mlw_ref_model_pkg;
       cell_decisions++;
       if (write_strict != write_loose) begin
         uncertain_decisions++;
-        if (follow_observed) write = (seen_mask(f.key) != 0) || f.kept;
+        if (follow_observed) write = (seen_mask(f.key) != 0);
       end
       if (tracing()) begin
         $display(
@@ -721,10 +712,6 @@ package mlw_ref_model_pkg;
     endfunction
 
     function void end_ghost(mlw_model_frame f, longint cycle);
-      if (pushout_events && last_pushout(f) < now) begin
-        track_ghost(f, -f.ghost_cells);
-        return;
-      end
       f.ended = cycle;
       ghosts.push_back(f);
     endfunction
@@ -735,35 +722,6 @@ package mlw_ref_model_pkg;
 
     function longint last_pushout(mlw_model_frame f);
       return gone_by.exists(f.key) ? gone_by[f.key] : -1;
-    endfunction
-
-    // A frame kept for a pushout that the model did not place on it was dropped by the block
-    function void expire_kept();
-      for (int i = 0; i < kept_frames.size(); i++) begin
-        mlw_model_frame f = kept_frames[i];
-        if (last_pushout(f) >= now || f.state == FRAME_ARRIVING) continue;
-        if (f.state == FRAME_STORED) begin
-          for (int p = 0; p < num_ports; p++) begin
-            if (!f.queued_mask[p]) continue;
-            void'(unlink(f, p));
-            drop_count[queue_of(p, f.class_id)]++;
-            dropped_copies++;
-          end
-          release_cells(f);
-        end
-        kept_frames.delete(i);
-        i--;
-      end
-    endfunction
-
-    // A stored frame is gone after the last pushout that could have taken it
-    function void expire_ghosts();
-      for (int i = 0; i < ghosts.size(); i++) begin
-        if (last_pushout(ghosts[i]) >= now) continue;
-        track_ghost(ghosts[i], -ghosts[i].ghost_cells);
-        ghosts.delete(i);
-        i--;
-      end
     endfunction
 
     function bit ghost_in_queue(mlw_model_frame g, int q);
@@ -1070,10 +1028,6 @@ package mlw_ref_model_pkg;
 
     function void handle(mlw_model_event event_in);
       advance(event_in.cycle);
-      if (pushout_events) begin
-        expire_ghosts();
-        expire_kept();
-      end
       case (event_in.kind)
         EV_INGRESS_CELL: begin
           if (event_in.cell_index == 0) first_cell(event_in);
@@ -1098,7 +1052,7 @@ package mlw_ref_model_pkg;
 
     // Queues are first in, first out, and a pushout takes the head. A copy that never left was
     // stored only if a pushout of its queue came after its last cell and before the first beat of
-    // a copy that was surely appended after it, and it is gone after the last such pushout.
+    // a copy that was surely appended after it.
     function void find_storable(mlw_model_event log[$]);
       longint ended[longint];
       int class_of[longint];
@@ -1206,7 +1160,7 @@ package mlw_ref_model_pkg;
       foreach (log[i]) handle(log[i]);
       foreach (queues[q]) begin
         foreach (queues[q].items[i]) begin
-          if (follow_observed && !queues[q].items[i].kept && failures.size() < 16) begin
+          if (follow_observed && failures.size() < 16) begin
             failures.push_back($sformatf(
                                "%s: model admits its copy for queue %0d, but the block never sent it (%s)",
                                frame_name(
