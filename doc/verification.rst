@@ -88,18 +88,34 @@ an internal reset, the in-reset checks start one clock edge after the first rese
 Reference model
 ---------------
 
-The model follows the admission rules of the specification frame by frame, with the headroom H of
-32 cells (8 in the small build) and H_e of 2 x NUM_PORTS entries. Copies of a frame are ranked by
-destination port for entries, and under tail drop a frame within reserve is exempt from the
-shared-free check only on its charge queue's room. The model does not yet follow three later rules
-of the specification: the raise of H_e for a frame period after an entry refusal, the raise and
-shortfall of RESERVE writes in tail-drop mode, and the free-cell condition on exemption. Decisions
-that these rules change fall inside the model's margins in the tests that pass, and the admission
-checker and unit tests check the rules themselves. It keeps ``free``,
+The model follows the admission rules of the specification frame by frame. It keeps ``free``,
 ``len``, ``frames``, ``pending``, ``pending frames``, ``used``, held cells and entries, keys, the
-copy mask, the charge queue and the within-reserve state of every frame, and it charges cells to the
-reserve cell by cell. Cells of a copy are released as the egress port reads them, and the cells of
-a frame are freed when the last copy has read them.
+copy mask, the charge queue and the within-reserve and exempt state of every frame, and it charges
+cells to the reserve cell by cell. Copies of a frame are ranked by destination port for entries.
+
+A frame's cells are freed together once its last copy has been pushed out or read. A port holds two
+cells of a copy ahead of its output, so the model takes the read of the last cell to come when the
+port has sent all but the last two cells.
+
+The headroom H is 32 cells (8 in the small build). The entry headroom H_e is 2 x NUM_PORTS entries,
+and for 43 cycles after a first cell had a copy refused for lack of an entry it is 45 - NUM_PORTS
+where that is larger, each capped at NUM_CELLS / 4. Only V8 sees the raised value (37 in place of
+16).
+
+Exemption is decided at every first cell, in both modes. A frame within reserve is exempt when its
+charge queue's room is at least 32 cells and free covers 32 cells, the rest of every frame in flight
+and the shortfall. For a frame that is not exempt the rest includes the cells it has charged.
+
+A RESERVE write in tail-drop mode keeps what the frames in flight were admitted with:
+
+* the rise of held that the write causes is added to the raise, and a later cell that is not
+  charged is written while free is above held less the raise;
+* the written queue's shortfall is set to the owed cells of its exempt frames in flight that the
+  new reserve no longer covers. It replaces that queue's earlier shortfall, and the shortfalls of
+  different queues add up. First cells that take the tail-drop check, and the free-cell condition
+  of exemption, also need the shortfall;
+* the raise and every shortfall return to zero once every frame in flight at any such write has
+  ended. A write in pushout mode leaves both as they are.
 
 The model is fed by an event log that the monitors write in cycle order:
 
@@ -144,6 +160,17 @@ the block until its last cell, and the block may then hold it until a pushout. I
 count against free in the strict view until a pushout of its queue finds no other copy for the
 model to remove, or until a frame of the same queue that ended more than ``4 x NUM_PORTS + 32``
 cycles after it is sent. Pushout takes the head, so a stored frame is gone by then.
+
+The pushout harness logs the block's pushouts. Queues are first in, first out, so a frame that
+never left can have been stored only if a pushout of one of its queues was logged after its last
+cell and before the first beat of a copy of that queue whose frame ended more than the same margin
+later. Before the replay the model finds the frames for which such a pushout exists. A frame
+refused at an open first cell in tail-drop mode that has none wrote no cell, because the block
+never cuts a frame it admitted in that mode, so its cells do not count against free.
+
+A cell reaches the write slot some cycles after the port shows it, so a RESERVE write logged up to
+``4 x NUM_PORTS + 32`` cycles after the cell may already apply to its decision. Within that window
+the strict view takes the larger of the old and new reserve and the lenient view the smaller.
 
 Victim selection runs in two modes on the same event order. The exact mode takes a queue of the
 largest key. The quasi mode keeps Max by one comparison on each append and removal, and a scan of
@@ -433,8 +460,10 @@ of the queue out of the strict view.
 The model also counts the pushouts that fall where its shared free, less the cells of frames it
 dropped at open decisions, and its shared entries are both above the headroom by more than their
 margins. The count is printed and does not fail the test. A RESERVE write reaches the block's
-trigger three cycles after it reaches the model, and a frame may be stored long after the model
-dropped it, so the count is not yet a clean check of the trigger.
+trigger three cycles after it reaches the model, so the count is not a clean check of the trigger.
+
+Every test also prints how many admission decisions the model checked exactly, for first cells and
+for later cells apart. The others fell within the margins and were followed.
 
 Use case 2 compares the block with the model running its own decisions. A subclass,
 ``mlw_pushout_model`` in ``mlw_pushout_pkg``, takes the block's arrivals and lets the model's egress
@@ -512,6 +541,16 @@ tail_drop_reserves (V16, V8)     Pushout disabled and every port paused. Raise: 
                                  0 after 200 cycles, and every other source then sends two maximum frames.
                                  No frame of either group may be lost, and the model must find each of them
                                  admitted outside every margin
+reserve_cut_repeat (V16, V8)     Pushout disabled and every port paused, shared free at 40. NUM_PORTS / 2
+                                 maximum frames start exempt on a RESERVE of 16 x NUM_PORTS + 64, and
+                                 200 cycles later that RESERVE is written 0, back, 0, back and 0, 20 cycles
+                                 apart. An idle reserve then sets shared free to 35 x NUM_PORTS / 2 +
+                                 5 x NUM_PORTS + 104 (464 in V16, 284 in V8), which covers one shortfall
+                                 with the model's margins but not the three shortfalls added up. A maximum
+                                 frame on another queue is then offered while the exempt frames arrive, and
+                                 another after they have ended. No exempt frame may be lost, both probes
+                                 must be sent, and the model must find every one of them admitted outside
+                                 every margin
 protected_turnover (V16, V8)     Plain sinks hold tready low while every port presents a one-cell frame. A
                                  maximum frame is then queued on every port, and a protected frame of 64, 128
                                  or 512 bytes behind it on one port. tready rises on every port in one cycle,
@@ -548,8 +587,10 @@ hot_spot_multicast copy loss, block            0.0914                 0.1250
 hot_spot_multicast copy loss, exact pushout    0.0893                 0.1236
 hot_spot_multicast loss relative to exact      +2.3%                  +1.1%
 hot_spot_multicast mean victim over longest    0.994                  0.994
-release_during_pushout trials, two pushouts    9 of 96                9 of 96
-tail_drop_reserves first frames cut at raise   5 of 8                 3 of 4
+release_during_pushout trials, two pushouts    0 of 96                0 of 96
+tail_drop_reserves frames cut, raise and cut   0 of 8, 0 of 4         0 of 4, 0 of 2
+reserve_cut_repeat exempt frames cut           0 of 8                 0 of 4
+reserve_cut_repeat probe in flight, after      refused, sent          refused, sent
 protected_turnover protected first beat        mean 16.0, most 22     mean 11.0, most 14
 protected_turnover any port's first beat       most 37                most 21
 ============================================== ====================== ======================
@@ -559,24 +600,21 @@ the next first beat, and the bound is 64.
 
 Open findings:
 
-* small_victims fails on V16 and passes on V8. With 1,600 one-cell frames in one paused queue, the
-  block drops 6 of the 24 maximum frames, after 198 one-cell pushouts and none of another queue.
-* release_during_pushout fails on V16 and V8 in the same 9 of 96 trials, those in which the
-  sender's dequeue response comes 4 to 6 cycles before the pushout response. Two pushouts are made
-  and shared free ends at H + 4 instead of H + 2. The free record of the egress release has the
-  size of the pushout's promise and retires it, so the trigger sees the pool short again. The model
-  with exact pushout disagrees with the same 9 of the 192 status reads.
-* The count of pushouts above the headroom is not zero even where the model made no open decision
-  (v8_hot_spot, 54 pushouts with shared free up to 77 against a limit of 64). These may be pushouts
-  let through by the fault above, or a lag that the margin does not cover, and they have not been
-  traced.
-* tail_drop_reserves fails on V16 and V8. Raising the idle reserve by 256 cells 500 cycles into the
-  first frames cuts 5 of 8 of them (V16) and 3 of 4 (V8), although all were admitted well inside the
-  limits. In the cut phase the admission checker's ``a_tail_drop_no_cut`` stops the run (V16 in
-  cycle 23,393, V8 in cycle 30,181). A frame admitted after the reserve was cut, with no RESERVE
-  write near its first cell, was cut when the exempt frames still arriving took the shared cells.
-  The interface specification does not yet say when a RESERVE write takes effect for frames in
-  flight.
+* reserve_cut_repeat fails on V16 and V8. After three cuts of the reserve of queue
+  (NUM_PORTS - 2, 1) with its exempt frames in flight, the block refuses the probe (frame 8:5 on
+  V16, 4:12 on V8). The model admits it for certain, because the shortfall of the last cut alone
+  is 192 cells on V16 against shared free 448. The block adds each cut's shortfall again. No
+  exempt frame is cut, and the probe offered after the exempt frames have ended is sent.
+* The model still counts pushouts made while its own pool, less the cells of frames it dropped at
+  open decisions, was above the headroom by more than its margin (634 in v16_hot_spot and 647 in
+  v8_hot_spot, against 520 and 54 with the model before these changes). In v16_hot_spot the block
+  drops no copy, so every frame that never left was stored and pushed out, but the model drops
+  such a frame at an open decision. In a trace around cycle 62,300 it held shared free near 830
+  while the block pushed out, and the frames it had dropped made up nearly all of the difference.
+  Admitting those frames at open decisions, and dropping their cells after the last pushout that
+  could have taken them, each made a passing test fail on a certain finding (v16_pushout_toggle
+  frame 4:45 and v16_reserve_rewrite frame 9:126), so neither is in the model, and those findings
+  were not traced. No case has been raised against the design for the count.
 
 Resolved findings:
 
@@ -595,6 +633,14 @@ Resolved findings:
   the model, so the block held frames that the model had dropped at open decisions, and the
   model's free count was high by their cells through the tail-drop phase. The block's pushouts are
   now logged and placed, and such frames are counted in the strict view, as described above.
+* tail_drop_reserves failed on V16 and V8 on the model's check, and the model was wrong. The five
+  frames it flagged on V16 (frames 0:6, 5:6 and 6:6 of the first group, and 9:6 and 11:6 of the
+  load behind them) were admitted at their first cells. The model then dropped each at its first
+  cell after the raise of the idle reserve (cycle 3,626 in the log), because it wrote a cell that
+  is not charged only while shared free was above zero. The specification writes such a cell
+  while free is above held less the raise, so the block was right to send them. With the raise in
+  the model the test passes on both builds, and no frame of either group is lost.
+* small_victims and release_during_pushout pass on V16 and V8 in these runs.
 
 Multicast tests
 ---------------
