@@ -58,7 +58,8 @@ module mlw_pushout_harness
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
   localparam int PROTECTED_RESERVE = NUM_CELLS / (8 * NUM_PORTS);
-  localparam int ENQUEUE_WINDOW = 32;  // interface specification, "Scheduling"
+  localparam int APPEND_BOUND = 3 * NUM_PORTS + 4;  // cycles from T to the append
+  localparam int TURNOVER_GAP = 43;
   localparam int HEADROOM = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
 
   longint cycle;
@@ -379,6 +380,8 @@ module mlw_pushout_harness
   function automatic void check_latency(int port, mlw_frame f, longint first);
     longint t = f.last_cycle;
     longint e = t;
+    longint t0;
+    int next = -1;
     longint ready;
     int last = (interval_next[port] + INTERVALS - 1) % INTERVALS;
 
@@ -395,13 +398,21 @@ module mlw_pushout_harness
       end
     end
 
-    // A frame that starts within the enqueue window was chosen before the protected frame was
-    // enqueued, so it counts as already in transmission.
+    // The frame sent at T ends at t0. The next one was chosen before the append, so it counts as
+    // already in transmission, when t0 comes by T + A and it starts within the turnover gap.
+    t0 = t;
     for (int i = 0; i < INTERVALS; i++) begin
-      if (interval_start[port][i] >= 0 && interval_start[port][i] <= t + ENQUEUE_WINDOW &&
-          t <= interval_end[port][i])
-        e = interval_end[port][i];
+      if (interval_start[port][i] >= 0 && interval_start[port][i] <= t && t <= interval_end[port][i])
+        t0 = interval_end[port][i];
     end
+    for (int i = 0; i < INTERVALS; i++) begin
+      if (interval_start[port][i] > t0 || (t0 == t && interval_start[port][i] >= t)) begin
+        if (next < 0 || interval_start[port][i] < interval_start[port][next]) next = i;
+      end
+    end
+    e = t0;
+    if (next >= 0 && t0 <= t + APPEND_BOUND && interval_start[port][next] <= t0 + TURNOVER_GAP)
+      e = interval_end[port][next];
     if (first - e >= HISTORY) begin
       fail($sformatf(
            "port %0d: protected %s first beat at cycle %0d, %0d cycles after E (cycle %0d)",
