@@ -63,31 +63,16 @@ module mlw_tb_harness
   int seed;
   string test;
 
-  // CLOCK AND RESET STATE
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD / 2) clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_edges <= 0;
-    else if (reset_edges < 3) reset_edges <= reset_edges + 1;
-  end
-
-  // The block counts as in reset until the third rising edge after rst_n rises.
-  assign in_reset = !rst_n || reset_edges < 3;
-
-  // PORTS AND APB
+  // CLOCK, PORTS AND APB
   mlw_tb_ports #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_CLASSES (NUM_CLASSES),
+    .CLOCK_PERIOD(CLOCK_PERIOD)
   ) u_ports (
     .clk(clk),
     .rst_n(rst_n),
     .in_reset(in_reset),
+    .reset_edges(reset_edges),
     .armed(armed),
     .cycle(cycle),
     .traffic_enable(traffic_enable),

@@ -4,14 +4,16 @@ module mlw_tb_ports
 #(
     parameter int unsigned NUM_PORTS = 16,
     parameter int unsigned NUM_CLASSES = 8,
+    parameter realtime CLOCK_PERIOD = 15.625ns,
     localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
     localparam int unsigned TUSER_W = CLASS_BITS + NUM_PORTS
 ) (
-    input logic clk,
+    output logic clk,
     input logic rst_n,
-    input logic in_reset,
+    output logic in_reset,
+    output int reset_edges,
     input logic armed,
-    input longint cycle,
+    output longint cycle,
     input logic traffic_enable,
     output logic [NUM_PORTS-1:0] ingress_idle,
     output int ingress_peak[NUM_PORTS],
@@ -45,6 +47,23 @@ module mlw_tb_ports
 );
 
   int unused_stall[NUM_PORTS];
+
+  // CLOCK AND RESET STATE
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_PERIOD / 2) clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edges <= 0;
+    else if (reset_edges < 3) reset_edges <= reset_edges + 1;
+  end
+
+  // The block counts as in reset until the third rising edge after rst_n rises.
+  assign in_reset = !rst_n || reset_edges < 3;
 
   // PORTS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
