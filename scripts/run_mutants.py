@@ -6,6 +6,7 @@ import pathlib
 import shutil
 import sys
 import threading
+import time
 
 import run_tests
 
@@ -13,6 +14,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
+
+# Compile every generated file on its own rather than in Verilator's concatenated groups, so a
+# mutant build misses the compiler cache only on the files that its fault changes.
+BUILD_FLAGS = ["--output-groups", "0"]
 
 
 def read_table():
@@ -65,7 +70,8 @@ def build_and_run(copy, test, jobs, timeout, binaries=None):
         return "NO-TEST", f"{name} is not in {folder}/tests.txt"
     build = copy / "build"
     log = build / "logs" / folder / "build.log"
-    binary = binaries[folder] if binaries is not None else run_tests.build(copy, folder, build, jobs, log)
+    binary = (binaries[folder] if binaries is not None
+              else run_tests.build(copy, folder, build, jobs, log, BUILD_FLAGS))
     if binary is None:
         return "BUILD-ERROR", f"see {log.relative_to(ROOT)}"
     return run_tests.run_test(copy, folder, binary, name, tests[name], timeout,
@@ -89,22 +95,38 @@ def main():
 
     work = ROOT / "build/mutants"
     work.mkdir(parents=True, exist_ok=True)
-    parallel = max(1, min(len(rows), args.jobs // 2))
-    build_jobs = max(1, args.jobs // parallel)
+    jobs = max(1, args.jobs)
     lock = threading.Lock()
 
     # BASELINE
-    # A mutant counts as killed only if the unchanged design passes the same test.
+    # A mutant counts as killed only if the unchanged design passes the same test. Its builds also
+    # fill the compiler cache, so a mutant build recompiles little more than the files it changes.
     baseline_copy = work / "baseline"
     copy_repository(baseline_copy)
     baseline = {}
+    seconds = {}
     tests = sorted({row["test"] for row in rows if row["test"] != "-"})
     folders = sorted({test.split(":")[0] for test in tests if (baseline_copy / test.split(":")[0]).is_dir()})
-    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        built = pool.map(lambda f: run_tests.build(baseline_copy, f, baseline_copy / "build", build_jobs,
-                                                   baseline_copy / "build/logs" / f / "build.log"), folders)
-        binaries = dict(zip(folders, built))
-        outcomes = pool.map(lambda t: build_and_run(baseline_copy, t, build_jobs, args.timeout, binaries), tests)
+    builders = max(1, min(len(folders), jobs))
+
+    def build_baseline(folder):
+        started = time.time()
+        binary = run_tests.build(baseline_copy, folder, baseline_copy / "build", max(1, 2 * jobs // builders),
+                                 baseline_copy / "build/logs" / folder / "build.log", BUILD_FLAGS)
+        seconds[folder] = time.time() - started
+        print(f"{'note':13} baseline {folder} built in {seconds[folder]:.0f} s", flush=True)
+        return binary
+
+    def run_baseline(test):
+        started = time.time()
+        outcome = build_and_run(baseline_copy, test, 1, args.timeout, binaries)
+        seconds[test] = time.time() - started
+        return outcome
+
+    with concurrent.futures.ThreadPoolExecutor(builders) as pool:
+        binaries = dict(zip(folders, pool.map(build_baseline, folders)))
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        outcomes = pool.map(run_baseline, tests)
         for test, outcome in zip(tests, outcomes):
             baseline[test] = outcome
             if outcome[0] != "PASS":
@@ -114,6 +136,7 @@ def main():
     results = {}
 
     def run(row):
+        started = time.time()
         if row["test"] == "-":
             status, detail = "no-test", "no test named"
         elif baseline[row["test"]][0] != "PASS":
@@ -125,7 +148,7 @@ def main():
             if line is None:
                 status, detail = "line-gone", f"old text not found once in {row['file']}"
             else:
-                outcome, detail = build_and_run(copy, row["test"], build_jobs, args.timeout)
+                outcome, detail = build_and_run(copy, row["test"], 2, args.timeout)
                 status = {"PASS": "survived", "FAIL": "killed", "TIMEOUT": "timeout",
                           "BUILD-ERROR": "build-error", "NO-TEST": "no-test"}[outcome]
                 if line != int(row["line"]):
@@ -136,11 +159,17 @@ def main():
             detail = f"{detail}; killed, so its waiver can go".lstrip("; ")
         with lock:
             results[row["id"]] = (status, detail)
-            print(f"{status:13} {row['id']} {row['file']}:{row['line']} {row['test']} {detail}".rstrip(),
-                  flush=True)
+            print(f"{status:13} {row['id']} {row['file']}:{row['line']} {row['test']} "
+                  f"({time.time() - started:.0f} s) {detail}".rstrip(), flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        list(pool.map(run, rows))
+    # A mutant run is mostly one Verilator process and one simulation, so one runs per job, the
+    # slowest first by the baseline's build and test times.
+    def expected_seconds(row):
+        return seconds.get(row["test"].split(":")[0], 0.0) + seconds.get(row["test"], 0.0)
+
+    order = sorted(rows, key=expected_seconds, reverse=True)
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        list(pool.map(run, order))
 
     # SUMMARY
     with open(work / "results.tsv", "w") as table:

@@ -12,8 +12,10 @@ import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-TEST_ROOTS = ("dv/unit", "dv/tb")
+# Top-level folders come first, so their long builds and tests start before the unit benches.
+TEST_ROOTS = ("dv/tb", "dv/unit")
 KNOWN_FAILURES = "dv/known_failures.txt"
+COMPILER_CACHE = ROOT / "build/ccache"
 
 # Line, branch and cover-property counts, with the testbench itself left out.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
@@ -67,6 +69,18 @@ def test_seed(folder, name):
     return zlib.crc32(f"{folder} {name}".encode()) % 0x7FFFFFFF + 1
 
 
+def compiler_environment(root):
+    """Return the environment for Verilator's make, with its compiles going through ccache if installed."""
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment["CCACHE_DIR"] = str(COMPILER_CACHE)
+
+        # Mutant copies sit at other paths, so paths inside the copy are hashed relative to it.
+        environment["CCACHE_BASEDIR"] = str(root)
+    return environment
+
+
 def build(root, folder, build_dir, jobs, log_path, extra_flags=()):
     """Build one test folder; return the simulator path, or None with the log holding the reason."""
     model_dir = pathlib.Path(os.path.relpath(build_dir / folder, root))
@@ -78,7 +92,8 @@ def build(root, folder, build_dir, jobs, log_path, extra_flags=()):
         log.write(" ".join(command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    env=compiler_environment(root))
         except FileNotFoundError as error:
             log.write(f"{error}\n")
             return None
@@ -143,7 +158,7 @@ def main():
     folders = test_folders(ROOT)
     if args.dir:
         wanted = args.dir.rstrip("/")
-        folders = [f for f in folders if f == wanted or f.split("/", 1)[1] == wanted]
+        folders = [f for f in folders if wanted in (f, f.split("/", 1)[1], f.rsplit("/", 1)[1])]
     plan = {}
     broken = []
     for folder in folders:
@@ -179,6 +194,8 @@ def main():
     def build_and_run(folder, tests, runner, build_jobs):
         started = time.time()
         binary = build(ROOT, folder, build_dir, build_jobs, log_dir / folder / "build.log", build_flags)
+        with lock:
+            print(f"{'note':8}{folder} built in {time.time() - started:.1f} s", flush=True)
         if binary is None:
             for name, _ in tests:
                 report(folder, name, "FAIL", f"build failed, see {log_name}/{folder}/build.log",
