@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -16,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_ROOTS = ("dv/tb", "dv/unit")
 KNOWN_FAILURES = "dv/known_failures.txt"
 COMPILER_CACHE = ROOT / "build/ccache"
+ERROR_LINE = re.compile(r"(\[[^]]*\] )?%Error")
 
 # Line, branch and cover-property counts, with the testbench itself left out.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
@@ -120,12 +122,18 @@ def run_test(root, folder, binary, name, plusargs, timeout, log_path, extra_plus
             process.wait()
             return "TIMEOUT", f"no end after {timeout} s"
 
-    results = [line.strip() for line in log_path.read_text(errors="replace").splitlines()
-               if line.startswith("RESULT ")]
+    lines = log_path.read_text(errors="replace").splitlines()
+    results = [line.strip() for line in lines if line.startswith("RESULT ")]
     if not results:
         return "FAIL", f"exit code {code}, no RESULT line"
     if results[-1] != f"RESULT {name} PASS":
         return "FAIL", f"exit code {code}, {results[-1]}"
+
+    # Under a raised +verilator+error+limit a failed assertion only prints its error and the run
+    # goes on, so a property without its own failure count could otherwise end in a pass.
+    errors = [line.strip() for line in lines if ERROR_LINE.match(line)]
+    if errors:
+        return "FAIL", f"exit code {code}, {len(errors)} error lines, the first: {errors[0]}"
     if code != 0:
         return "FAIL", f"exit code {code}"
     return "PASS", ""
