@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -12,8 +13,11 @@ import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-TEST_ROOTS = ("dv/unit", "dv/tb")
+# Top-level folders come first, so their long builds and tests start before the unit benches.
+TEST_ROOTS = ("dv/tb", "dv/unit")
 KNOWN_FAILURES = "dv/known_failures.txt"
+COMPILER_CACHE = ROOT / "build/ccache"
+ERROR_LINE = re.compile(r"(\[[^]]*\] )?%Error")
 
 # Line, branch and cover-property counts, with the testbench itself left out.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
@@ -67,6 +71,18 @@ def test_seed(folder, name):
     return zlib.crc32(f"{folder} {name}".encode()) % 0x7FFFFFFF + 1
 
 
+def compiler_environment(root):
+    """Return the environment for Verilator's make, with its compiles going through ccache if installed."""
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment["CCACHE_DIR"] = str(COMPILER_CACHE)
+
+        # Mutant copies sit at other paths, so paths inside the copy are hashed relative to it.
+        environment["CCACHE_BASEDIR"] = str(root)
+    return environment
+
+
 def build(root, folder, build_dir, jobs, log_path, extra_flags=()):
     """Build one test folder; return the simulator path, or None with the log holding the reason."""
     model_dir = pathlib.Path(os.path.relpath(build_dir / folder, root))
@@ -78,7 +94,8 @@ def build(root, folder, build_dir, jobs, log_path, extra_flags=()):
         log.write(" ".join(command) + "\n")
         log.flush()
         try:
-            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT)
+            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                    env=compiler_environment(root))
         except FileNotFoundError as error:
             log.write(f"{error}\n")
             return None
@@ -105,12 +122,18 @@ def run_test(root, folder, binary, name, plusargs, timeout, log_path, extra_plus
             process.wait()
             return "TIMEOUT", f"no end after {timeout} s"
 
-    results = [line.strip() for line in log_path.read_text(errors="replace").splitlines()
-               if line.startswith("RESULT ")]
+    lines = log_path.read_text(errors="replace").splitlines()
+    results = [line.strip() for line in lines if line.startswith("RESULT ")]
     if not results:
         return "FAIL", f"exit code {code}, no RESULT line"
     if results[-1] != f"RESULT {name} PASS":
         return "FAIL", f"exit code {code}, {results[-1]}"
+
+    # Under a raised +verilator+error+limit a failed assertion only prints its error and the run
+    # goes on, so a property without its own failure count could otherwise end in a pass.
+    errors = [line.strip() for line in lines if ERROR_LINE.match(line)]
+    if errors:
+        return "FAIL", f"exit code {code}, {len(errors)} error lines, the first: {errors[0]}"
     if code != 0:
         return "FAIL", f"exit code {code}"
     return "PASS", ""
@@ -143,7 +166,7 @@ def main():
     folders = test_folders(ROOT)
     if args.dir:
         wanted = args.dir.rstrip("/")
-        folders = [f for f in folders if f == wanted or f.split("/", 1)[1] == wanted]
+        folders = [f for f in folders if wanted in (f, f.split("/", 1)[1], f.rsplit("/", 1)[1])]
     plan = {}
     broken = []
     for folder in folders:
@@ -179,6 +202,8 @@ def main():
     def build_and_run(folder, tests, runner, build_jobs):
         started = time.time()
         binary = build(ROOT, folder, build_dir, build_jobs, log_dir / folder / "build.log", build_flags)
+        with lock:
+            print(f"{'note':8}{folder} built in {time.time() - started:.1f} s", flush=True)
         if binary is None:
             for name, _ in tests:
                 report(folder, name, "FAIL", f"build failed, see {log_name}/{folder}/build.log",
