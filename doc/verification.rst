@@ -15,8 +15,8 @@ SystemVerilog classes in ``mlw_tb_pkg`` carry the frames, the traffic generator 
 and the reference model lives in ``mlw_ref_model_pkg``.
 
 The port models are instantiated in one module, ``mlw_tb_ports``, which every harness (main,
-pushout, multicast and small-build units) places once. It holds the per-port MACs, monitors and
-stream checkers, the APB master and its checker, and the APB access tasks (read, write with the
+pushout, multicast and small-build units) places once. It holds the 64 MHz clock, the cycle count
+and the reset-edge count, the per-port MACs, monitors and stream checkers, the APB master and its checker, and the APB access tasks (read, write with the
 event log entry, reads and writes that fail on PSLVERR, and the sampled status read for the model).
 A fix to any of them is made there. With the port module in place, ``make test`` was run on
 ``dv/tb/small``, ``v16``, ``v8``, ``multicast_v16``, ``multicast_v8``, ``pushout_v16`` and
@@ -80,7 +80,7 @@ test if tvalid is low inside a frame in a cycle where tready is high.
 Reset
 ~~~~~
 
-The harness counts the block as in reset while ``rst_n`` is low and until the third rising edge
+The port module counts the block as in reset while ``rst_n`` is low and until the third rising edge
 after it rises. The checkers require s_axis_tready, m_axis_tvalid and PREADY low in those cycles.
 The MACs are reset with the block. Because random initial state can hide the first falling edge of
 an internal reset, the in-reset checks start one clock edge after the first reset is asserted.
