@@ -231,15 +231,15 @@ Integration
        a removal, so Max moved to a shorter queue between two pushouts of the longest one.
      - requirement missed
      - During the refresh the head counts as a maximum frame in the key.
-     - v8_small_victims, v16_small_victims (still failing, see the known issues)
+     - v8_small_victims, v16_small_victims
    * - 22
      - The protected-class bound was counted from the frame's last ingress beat. A port that was
        idle then could start a lower-class frame a few cycles later, before the protected frame
        was enqueued, and the bound was missed by the length of that frame.
      - specification gap
      - The bound counts from the enqueue, so a frame the port chose before it is already in
-       transmission. At the ports that is a frame starting within 32 cycles of the last ingress
-       beat.
+       transmission. At the ports the window was first set at 32 cycles after the last ingress
+       beat and later replaced (row 29).
      - v16_isolation, v8_isolation
 
 Review of the later changes
@@ -266,9 +266,9 @@ cells under a free, a RESERVE write and a charge on one queue in one cycle.
        new frames must find 220 cells where 22 are owed, and every new frame is refused while the
        writes go on.
      - requirement missed
-     - None yet. The fix is a per-queue shortfall kept as an exact running total instead of a sum
-       over writes.
-     - Not covered; listed in the known issues
+     - Each queue keeps its own shortfall, and a RESERVE write replaces its queue's value. The
+       total is a running sum that the admission checker compares with the per-queue values.
+     - Unit test reserve_cut_repeat (V16 and V8), v16_reserve_cut_repeat, v8_reserve_cut_repeat
    * - 24
      - Tail-drop mode, free 560 and held 512. A RESERVE write on an idle queue raises held to 612.
        Under the first RESERVE-write rule exemption needed free to cover held, so every in-reserve
@@ -282,16 +282,19 @@ cells under a free, a RESERVE write and a charge on one queue in one cycle.
        first ports take the read slot ahead of the second cells of the last ports, whose first
        beats come 48 to 50 cycles after tlast against the 43 that the eight-beat sink covers.
      - requirement at risk (line rate at the turnover)
-     - None yet. The fix is to start a frame's pace from a bound on the sink's free room.
-     - Not covered; listed in the known issues
+     - Each port keeps a lower bound of the work its sink still holds, and a new frame's refill
+       deadlines start once that work has drained. Without protected-class arrivals the last port
+       now starts 37 to 40 cycles after tlast. With them the gap still exceeds 43 (row 30).
+     - egress_turnover, egress_turnover_mixed, v16_turnover_all
    * - 26
      - A pushout empties the head of Max. In the next cycle the bypassed head comes from the entry
        RAM (about 7.4 ns) and passes through the key, key[Max] and the write decision, about 16 ns
        by the Liberty figures.
      - timing risk
-     - None yet. The fix is to read the successor of Max's head one cycle ahead, so keys and
-       decisions start from flops.
-     - Not timed; listed in the known issues
+     - Every queue keeps its head's successor in flops, so a removal moves the successor into the
+       head and the RAM only refills the successor. The head outputs come from flops.
+     - make synth SYNTH_VARIANTS=queue_manager, v16_small_victims, the queue manager checker's
+       successor assertion
    * - 27
      - The queue manager's notes said only a marked free retires a promise, while the admission notes
        still let any unicast free of the same size retire it, so the two units were specified
@@ -307,6 +310,75 @@ cells under a free, a RESERVE write and a charge on one queue in one cycle.
        cycle N+1 and H_e of 2 x NUM_PORTS. The reference model still follows the older admission
        rules.
      - specification gap
-     - The documents were brought in line. The model's lag is listed in the known issues.
-     - v16_tail_drop_reserves and v8_tail_drop_reserves fail on the model's check
+     - The documents were brought in line, and the reference model now follows the three newer
+       admission rules.
+     - v16_tail_drop_reserves, v8_tail_drop_reserves
 
+Review of the pipelined heads, the shortfall per queue and the turnover pacing
+-------------------------------------------------------------------------------
+
+The reviewer worked these cases through and found no fault in them: removals from one queue in
+consecutive cycles while its successor is refilled, a dequeue and a pushout of one queue in one
+cycle, releases of frames whose counts share a RAM word one to three cycles apart, a RESERVE write
+in the cycle in which a frame charged to that queue ends, and the sink-work bound under a paused or
+deep sink.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 29
+     - V16. Every port turns over in cycle X with a class-0 frame of 2,048 bytes queued. A
+       protected frame for port 5 has its last beat at X-1 and is appended at X+3, after port 5
+       was granted the class-0 frame at X. That frame may start up to 43 cycles after X, later
+       than T + 32, so E was X and the protected frame had to wait for all 2,048 bytes.
+     - specification gap
+     - The frame the port chose before the append is the one in transmission. At the ports the
+       append comes at most A = 3 x NUM_PORTS + 4 cycles after T, and the next frame counts when
+       the port's tlast comes by T + A and its first beat within 43 cycles of that tlast.
+     - v16_turnover_all, v16_turnover_protected_half, v16_isolation
+   * - 30
+     - V16. Sixteen ports turn over together, which takes 32 first-cell reads against 38 read
+       slots. Eight ports with empty sinks start short protected frames two cycles later, and
+       their refills and second starts put 8 to 16 reads ahead of the last port, whose first beat
+       comes 44 to 51 cycles after tlast against the 43-cycle bound.
+     - requirement missed (line rate at the turnover)
+     - None yet. A port could start after one cell when the work in its sink covers the second
+       read, which halves the start reads at a common turnover.
+     - egress_turnover_protected, v16_turnover_late_protected, v16_turnover_protected (known
+       failures)
+   * - 31
+     - A 65-byte frame ends with a one-byte beat, so the eight-beat sink holds 77 bytes of work at
+       tlast, 39.4 cycles. A gap of 40 to 43 cycles passes the bound, although the MAC runs idle.
+     - minor
+     - The specification states the idle time. A bound taken from the sink's remaining work is
+       not made.
+     - Not covered; listed in the known issues
+   * - 32
+     - Tail-drop mode. RESERVE[q] is cut from 64 to 10 under an exempt frame that still owes 31
+       cells, which leaves a shortfall of 22. Writes to an idle queue while another port is busy
+       keep the guard set, so the 22 cells stay withheld after the frame has ended.
+     - minor
+     - None yet. The shortfall of q would be recomputed whenever the rest owed or the used count
+       of q changes.
+     - Not covered; listed in the known issues
+   * - 33
+     - The RESERVE-write subsection said that rewriting the same value changes the shortfall only
+       by the change in the rest owed, which is false when the used count changed too.
+     - specification gap
+     - The sentence is removed.
+     - reserve_cut_repeat
+   * - 34
+     - RESERVE[q] is raised from 0 to 64 within the model's window of a first cell to q, with
+       shared free at 20. The model's strict view takes the larger reserve and admits the frame,
+       its lenient view the smaller and refuses it, so near a write the model checks nothing on
+       that queue's own frames.
+     - minor (verification)
+     - None yet. The strict view would take the larger reserve for held cells and keys and the
+       smaller for the frame's own tests.
+     - Not covered; listed in the known issues
