@@ -45,11 +45,12 @@ def report_variant(folder, corners):
     cells = int(search(r"^logic cells (\d+)$", text, log).group(1))
     macros = int(search(r"^macros (\d+)$", text, log).group(1))
     area = search(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$", text, log)
+    unrouted = int(search(r"^ROUTING\nunrouted nets (\d+)$", text, log).group(1))
     violations = route_violations(folder)
     print(f"{folder.name}: {cells} cells, {macros} macros, {float(area.group(1)) / 1e6:.3f} mm2, "
-          f"{area.group(2)}% utilization, {violations} router DRC violations")
+          f"{area.group(2)}% utilization, {unrouted} unrouted nets, {violations} router DRC violations")
 
-    failed = violations > 0
+    failed = violations > 0 or unrouted > 0
     sections = re.split(r"^(SETUP|HOLD) (\S+)$", text, flags=re.MULTILINE)
     slacks = {}
     for check, corner, body in zip(sections[1::3], sections[2::3], sections[3::3]):

@@ -8,9 +8,14 @@ export PLATFORM = ihp-sg13g2
 export DESIGN_NICKNAME = mlw_$(VARIANT)
 
 # The admission engine can also be synthesized on its own at V8 and V16 size, to time its slot
-# cycle without the rest of the block. Units are laid out on their own at 4 ports, 2 classes and 32 cells. The queue manager keeps 1,024
-# cells, so that its entry, record, count and stash RAMs land on macros as they do at full size. The
-# cell buffer is laid out at full size, because at 32 cells its banks become 18,000 flops.
+# cycle without the rest of the block. Units are laid out on their own at 4 ports, 2 classes and 32
+# cells. The queue manager keeps 1,024 cells, so that its entry, record, count and stash RAMs land on
+# macros as they do at full size. The cell buffer is laid out at full size, because at 32 cells its
+# banks become 18,000 flops.
+#
+# Every SRAM macro has all its pins on one edge and blocks Metal1 to Metal4, so the pins of two
+# facing macro rows leave through the channel between them. The halo keeps that channel free of
+# cells: 80 um in the queue manager and 200 um between the cell buffer's rows of data macros.
 SMALL_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 32
 FILE_LIST = rtl/mlw_tm_small.f
 
@@ -26,8 +31,9 @@ export VERILOG_TOP_PARAMS = $(SMALL_PARAMS)
 else ifeq ($(VARIANT),queue_manager)
 export DESIGN_NAME = mlw_queue_manager
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2 NUM_CELLS 1024
-export DIE_AREA = 0 0 1900 1500
-export CORE_AREA = 20 20 1880 1480
+export DIE_AREA = 0 0 2400 2000
+export CORE_AREA = 20 20 2380 1980
+export MACRO_PLACE_HALO = 40 40
 else ifeq ($(VARIANT),admission_v8)
 export DESIGN_NAME = mlw_admission
 export VERILOG_TOP_PARAMS = NUM_PORTS 8 NUM_CLASSES 8 NUM_CELLS 4096 EXACT_VICTIM 1
@@ -40,8 +46,9 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2
 else ifeq ($(VARIANT),cell_buffer)
 export DESIGN_NAME = mlw_cell_buffer
 export VERILOG_TOP_PARAMS = NUM_CELLS 4096
-export DIE_AREA = 0 0 4400 4400
-export CORE_AREA = 20 20 4380 4380
+export DIE_AREA = 0 0 5600 5600
+export CORE_AREA = 20 20 5580 5580
+export MACRO_PLACE_HALO = 40 100
 else
 export DESIGN_NAME = mlw_$(VARIANT)
 export VERILOG_TOP_PARAMS = $(SMALL_PARAMS)
@@ -64,6 +71,11 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export TMPDIR = /tmp
 
+# TIMING REPAIR
+# Setup is repaired to 0.2 ns above zero, so that the step from estimated to extracted parasitics
+# after routing does not leave a path that closed at a few picoseconds negative.
+export SETUP_SLACK_MARGIN = 0.2
+
 # SRAM MACROS
 export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
@@ -76,7 +88,7 @@ ifeq ($(origin DIE_AREA),undefined)
 export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 20 20
+export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(SOURCE_ROOT)/syn/pdn.tcl
 
 # ROUTING

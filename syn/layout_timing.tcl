@@ -20,6 +20,23 @@ puts "logic cells $logic_cells"
 puts "macros $macros"
 report_design_area
 
+# ROUTING
+# Signal nets with two or more pins and no wire are counted, so a partial route cannot pass.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] == "NULL"} {
+    incr unrouted
+  }
+}
+puts "ROUTING"
+puts "unrouted nets $unrouted"
+
 # TIMING
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
