@@ -161,11 +161,16 @@ pnr: flow-home
 	@python3 scripts/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_VARIANTS))
 
 # GATE-LEVEL CHECK
-# The small build's synthesized netlist runs in Icarus with the standard cell models, every flop
-# starting at X. Its memories are flops at this size, so no macro model is needed.
+# The block is laid out unit by unit. The five units that are laid out at the small build's size
+# replace their modules in the synthesized small build with their routed netlists. The queue manager
+# and the cell buffer are laid out at larger sizes, so they stay as synthesized. Every flop starts at
+# X in Icarus, and the memories are flops at this size, so no macro model is needed.
 GLS_FOLDER = $(BUILD)/syn/small
 GLS_NETLIST = $(GLS_FOLDER)/results/ihp-sg13g2/mlw_small/base/1_2_yosys.v
+GLS_UNITS := admission csr egress ingress replicator
+GLS_LAYOUTS = $(foreach unit,$(GLS_UNITS),$(unit) $(PNR_BUILD)/$(unit)/results/ihp-sg13g2/mlw_$(unit)/base/6_final.v)
 STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+STDCELL_LIBERTY = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 $(GLS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
 	@mkdir -p $(GLS_FOLDER)
@@ -174,8 +179,13 @@ $(GLS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
 
 gls: $(GLS_NETLIST)
 	@test -f $(STDCELL_VERILOG)/sg13g2_stdcell.v || { echo "FAIL    gls (no standard cell models under $(STDCELL_VERILOG))"; exit 1; }
+	@for netlist in $(filter %.v,$(GLS_LAYOUTS)); do \
+	  test -f $$netlist || { echo "FAIL    gls (no routed netlist $$netlist, run make pnr first)"; exit 1; }; \
+	done
+	$(call check,GLS_LIBERTY=$(STDCELL_LIBERTY) GLS_NETLIST=$(GLS_NETLIST) GLS_LAYOUTS="$(GLS_LAYOUTS)" \
+	  GLS_OUTPUT=$(BUILD)/gls/mlw_tm_layout.v yosys -c dv/gls/mlw_tm_gls_netlist.tcl,$(BUILD)/gls/netlist.log)
 	$(call check,iverilog -g2012 -gno-specify -o $(BUILD)/gls/mlw_tm_gls.vvp -s mlw_tm_gls_tb \
-	  $(wildcard $(STDCELL_VERILOG)/*.v) $(GLS_NETLIST) dv/gls/mlw_tm_gls_tb.sv,$(BUILD)/gls/compile.log)
+	  $(wildcard $(STDCELL_VERILOG)/*.v) $(BUILD)/gls/mlw_tm_layout.v dv/gls/mlw_tm_gls_tb.sv,$(BUILD)/gls/compile.log)
 	@timeout 3600 vvp -n $(BUILD)/gls/mlw_tm_gls.vvp > $(BUILD)/gls/run.log 2>&1; \
 	if grep -q '^PASS gate-level' $(BUILD)/gls/run.log; then \
 	  echo "PASS    $@"; \
