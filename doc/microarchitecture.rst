@@ -203,3 +203,82 @@ data bank is exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell d
 flops. ABC's buffer pass builds chains rather than trees on wide fan-outs, so the buffer counts
 overstate what layout will keep. The largest single item outside the admission engine is the
 release pipeline's 4,096-bit zero-count vector with its decoders, about 40,000 cells at V8.
+
+Slot path at V8
+~~~~~~~~~~~~~~~
+
+The admission engine synthesized alone at V8 size (``make synth SYNTH_VARIANTS=admission_v8``, area
+script) misses setup by 9.280 ns at the slow corner. Its worst path starts at the class field of the
+slot cell (``ingress_admission_cell_s1``), selects each port's column of counters, adds and compares
+them, ranks the copies and ends in the update of ``used_q``. Along it we count:
+
+* 70 logic gates, which take 9.49 ns. One of them is the inverter that drives the class bit to 2,892
+  loads, which alone takes 3.17 ns.
+* 89 buffers and delay cells, which take 11.05 ns. ABC's area script puts a buffer after nearly every
+  gate on this path. The engine's own module holds 79,625 buffers and 2,006 delay cells among its
+  156,245 cells.
+* The 3.906 ns input delay of the SDC.
+
+Yosys maps every adder and comparator to a Brent-Kung prefix network before ABC, and the area
+script keeps that structure, so none of them is a ripple chain. Another prefix architecture would
+save a fraction of a nanosecond per adder, far less than the miss. The slot decision and the
+counter updates that follow it need a register stage between them.
+
+Layout
+~~~~~~
+
+The whole block is far past what routes in an hour, so ``make pnr`` lays it out unit by unit with the
+stock OpenROAD flow, from ``syn/config.mk`` and ``syn/constraints.sdc``. Every unit is timed at
+15.625 ns with the port delays of the SDC (3.906 ns maximum and 0.5 ns minimum on every input and
+output). A unit passes when every net is routed, the router reports no DRC violation, and no setup
+or hold slack is negative at the slow or fast corner. The reset synchronizer is not laid out on its
+own.
+
+=============== ================================= ================= =======
+unit            parameters                        die               macros
+=============== ================================= ================= =======
+admission       4 ports, 2 classes, 32 cells      40% utilization   0
+registers       4 ports, 2 classes, 32 cells      40% utilization   0
+egress          4 ports, 2 classes                40% utilization   0
+ingress         4 ports, 2 classes, 32 cells      40% utilization   0
+replicator      4 ports, 2 classes                40% utilization   0
+queue manager   4 ports, 2 classes, 1,024 cells   2,400 x 2,000 um  8
+cell buffer     4,096 cells                       5,600 x 5,600 um  48
+=============== ================================= ================= =======
+
+The queue manager keeps 1,024 cells, so that its entry, record, count and stash RAMs are macros as
+at full size. The cell buffer is laid out at full size, because at 32 cells its banks become 18,000
+flops.
+
+Floorplan notes:
+
+* Every SG13G2 SRAM macro has all its signal pins on one edge and blocks Metal1 to Metal4, so the
+  pins of two facing macro rows must leave through the channel between them. The macro halo keeps
+  that channel free of cells. It is 40 um on the queue manager (80 um channels), and 40 um across
+  and 100 um above and below on the cell buffer (200 um between rows of data macros). On a
+  1,900 x 1,500 um die with a 20 um halo the queue manager overflowed in global routing.
+* The macros get their own grid, with Metal5 stripes across their Metal4 supply straps taken up to
+  the TopMetal1 stripes of the core grid. VDD! and VDDARRAY! both join VDD.
+* Setup is repaired to a margin of 0.2 ns and hold to 0.2 ns.
+
+Results from ``make pnr`` (slack in ns):
+
+=============== ======= ====== ===== ==== ===== ========== ========== ========= =========
+unit            cells   mm2    util  DRC  open  setup slow setup fast hold slow hold fast
+=============== ======= ====== ===== ==== ===== ========== ========== ========= =========
+replicator      9,748   0.147  51%   0    0     8.093      10.160     0.286     0.194
+=============== ======= ====== ===== ==== ===== ========== ========== ========= =========
+
+Cells count every standard cell but fill, decap and tap cells, and open counts signal nets without
+a wire.
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+The laid-out build for the gate-level check is the small build with the routed netlists of the
+admission engine, registers, egress, ingress and replicator in place of their synthesized modules.
+These five are laid out at the small build's size. The queue manager and the cell buffer are laid
+out at larger sizes, so they enter as synthesized for the small build. ``make gls`` builds that
+netlist, starts every flop at X in Icarus with the standard cell models, checks that every tready,
+tvalid, tlast, pready and pslverr is known after reset, and sends one frame from port 0 to port 1.
+It fails when a routed netlist is missing, so it runs after ``make pnr``.
