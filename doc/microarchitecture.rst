@@ -256,7 +256,9 @@ Floorplan notes:
   pins of two facing macro rows must leave through the channel between them. The macro halo keeps
   that channel free of cells. It is 40 um on the queue manager (80 um channels), and 40 um across
   and 100 um above and below on the cell buffer (200 um between rows of data macros). On a
-  1,900 x 1,500 um die with a 20 um halo the queue manager overflowed in global routing.
+  1,900 x 1,500 um die with a 20 um halo the queue manager overflowed in global routing. On
+  2,400 x 2,000 um with a 40 um halo its global routing ends without overflow, with no layer above
+  14% use.
 * The macros get their own grid, with Metal5 stripes across their Metal4 supply straps taken up to
   the TopMetal1 stripes of the core grid. VDD! and VDDARRAY! both join VDD.
 * Setup is repaired to a margin of 0.2 ns and hold to 0.2 ns.
@@ -270,7 +272,8 @@ replicator      9,748   0.147  51%   0    0     8.093      10.160     0.286     
 =============== ======= ====== ===== ==== ===== ========== ========== ========= =========
 
 Cells count every standard cell but fill, decap and tap cells, and open counts signal nets without
-a wire.
+a wire. The other six units have no layout figure yet. The queue manager finished global routing
+at 0.001 ns setup slack and has not finished detailed routing.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
