@@ -221,8 +221,14 @@ them, ranks the copies and ends in the update of ``used_q``. Along it we count:
 
 Yosys maps every adder and comparator to a Brent-Kung prefix network before ABC, and the area
 script keeps that structure, so none of them is a ripple chain. Another prefix architecture would
-save a fraction of a nanosecond per adder, far less than the miss. The slot decision and the
-counter updates that follow it need a register stage between them.
+save a fraction of a nanosecond per adder, far less than the miss.
+
+The delay-driven script does better on this engine. With ``make synth SYNTH_VARIANTS=admission_v8
+ABC_AREA=0`` the engine has 134,770 cells (1.719 mm2, against 169,508 cells and 1.995 mm2), and
+the worst setup slack is -5.166 ns at the slow corner and +3.206 ns at the fast one. Its worst path
+runs from the same class field into ``write_owed_d1_q`` through 47 gates (9.49 ns) and 51 buffers
+(6.94 ns). Synthesis took 45 minutes on a loaded machine. Even so, the slot decision and the counter
+updates that follow it need a register stage between them.
 
 Layout
 ~~~~~~
