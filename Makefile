@@ -114,7 +114,7 @@ FLOW_CORES ?= 3
 SYNTH_TIMEOUT ?= 10800
 FLOW_MAKE = nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk
 
-.PHONY: flow-home synth-gates pnr gls
+.PHONY: flow-home synth-gates pnr gls gls-layout
 
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL    $@ (FLOW_HOME does not name OpenROAD-flow-scripts)"; exit 1; }
@@ -177,21 +177,33 @@ $(GLS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
 	@timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(GLS_FOLDER) VARIANT=small NUM_CORES=$(FLOW_CORES) synth \
 	  > $(GLS_FOLDER)/flow.log 2>&1 || { echo "FAIL    synth small (see $(GLS_FOLDER)/flow.log)"; tail -n 25 $(GLS_FOLDER)/flow.log; exit 1; }
 
+# Icarus run of one netlist from X, with the standard cell models
+define gls_run
+@test -f $(STDCELL_VERILOG)/sg13g2_stdcell.v || { echo "FAIL    $@ (no standard cell models under $(STDCELL_VERILOG))"; exit 1; }
+$(call check,iverilog -g2012 -gno-specify -o $(BUILD)/gls/$@.vvp -s mlw_tm_gls_tb \
+  $(wildcard $(STDCELL_VERILOG)/*.v) $(1) dv/gls/mlw_tm_gls_tb.sv,$(BUILD)/gls/$@-compile.log)
+@timeout 3600 vvp -n $(BUILD)/gls/$@.vvp > $(BUILD)/gls/$@.log 2>&1; \
+if grep -q '^PASS gate-level' $(BUILD)/gls/$@.log; then \
+  echo "PASS    $@"; \
+else \
+  echo "FAIL    $@ (see $(BUILD)/gls/$@.log)"; tail -n 25 $(BUILD)/gls/$@.log; exit 1; \
+fi
+endef
+
+# The synthesized small build alone
 gls: $(GLS_NETLIST)
-	@test -f $(STDCELL_VERILOG)/sg13g2_stdcell.v || { echo "FAIL    gls (no standard cell models under $(STDCELL_VERILOG))"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	$(call gls_run,$(GLS_NETLIST))
+
+# The small build with the routed netlists of the units laid out at its size
+gls-layout: $(GLS_NETLIST)
+	@mkdir -p $(BUILD)/gls
 	@for netlist in $(filter %.v,$(GLS_LAYOUTS)); do \
-	  test -f $$netlist || { echo "FAIL    gls (no routed netlist $$netlist, run make pnr first)"; exit 1; }; \
+	  test -f $$netlist || { echo "FAIL    $@ (no routed netlist $$netlist, run make pnr first)"; exit 1; }; \
 	done
 	$(call check,GLS_LIBERTY=$(STDCELL_LIBERTY) GLS_NETLIST=$(GLS_NETLIST) GLS_LAYOUTS="$(GLS_LAYOUTS)" \
 	  GLS_OUTPUT=$(BUILD)/gls/mlw_tm_layout.v yosys -c dv/gls/mlw_tm_gls_netlist.tcl,$(BUILD)/gls/netlist.log)
-	$(call check,iverilog -g2012 -gno-specify -o $(BUILD)/gls/mlw_tm_gls.vvp -s mlw_tm_gls_tb \
-	  $(wildcard $(STDCELL_VERILOG)/*.v) $(BUILD)/gls/mlw_tm_layout.v dv/gls/mlw_tm_gls_tb.sv,$(BUILD)/gls/compile.log)
-	@timeout 3600 vvp -n $(BUILD)/gls/mlw_tm_gls.vvp > $(BUILD)/gls/run.log 2>&1; \
-	if grep -q '^PASS gate-level' $(BUILD)/gls/run.log; then \
-	  echo "PASS    $@"; \
-	else \
-	  echo "FAIL    $@ (see $(BUILD)/gls/run.log)"; tail -n 25 $(BUILD)/gls/run.log; exit 1; \
-	fi
+	$(call gls_run,$(BUILD)/gls/mlw_tm_layout.v)
 
 clean:
 	rm -rf $(BUILD)
