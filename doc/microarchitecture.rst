@@ -284,10 +284,11 @@ at 0.001 ns setup slack and has not finished detailed routing.
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-The laid-out build for the gate-level check is the small build with the routed netlists of the
-admission engine, registers, egress, ingress and replicator in place of their synthesized modules.
-These five are laid out at the small build's size. The queue manager and the cell buffer are laid
-out at larger sizes, so they enter as synthesized for the small build. ``make gls`` builds that
-netlist, starts every flop at X in Icarus with the standard cell models, checks that every tready,
-tvalid, tlast, pready and pslverr is known after reset, and sends one frame from port 0 to port 1.
-It fails when a routed netlist is missing, so it runs after ``make pnr``.
+``make gls`` runs the synthesized small build in Icarus with the standard cell models, every flop
+starting at X. It checks that every tready, tvalid, tlast, pready and pslverr is known after reset
+and sends one frame from port 0 to port 1. ``make gls-layout`` runs the same test on the laid-out
+build: the small build with the routed netlists of the admission engine, registers, egress,
+ingress and replicator in place of their synthesized modules. These five are laid out at the small
+build's size. The queue manager and the cell buffer are laid out at larger sizes, so they enter as
+synthesized for the small build. ``make gls-layout`` fails when a routed netlist is missing, so it
+runs after ``make pnr``.

@@ -1,4 +1,4 @@
-// Gate-level check of the laid-out small build: reset from X, then one frame from port 0 to port 1.
+// Gate-level check of the small build: reset from X, then one frame from port 0 to port 1.
 `timescale 1ns / 1ps
 module mlw_tm_gls_tb;
 
