@@ -299,7 +299,7 @@ Every port turning over at once
 When several egress ports take their tlast in the same cycle, each needs a dequeue and two cell
 reads before its next first beat, and the block makes one of each per cycle. The interface
 specification (Egress streams) puts the last of k such ports at about 2k + 5 cycles and states that
-the 43 cycles covered by an eight-beat sink keep line rate. ``turnover_all`` in the main harness
+the next first beat comes at most 43 cycles after tlast. ``turnover_all`` in the main harness
 makes every port turn over in one cycle with frames of 3 to 32 cells queued behind, and checks the
 gaps, the sink rules and the protected-class latency bound of the specification (Scheduling). The
 V16 and V8 lists run it besides the seven tests of the table above.
@@ -333,18 +333,18 @@ A run has 3 x NUM_PORTS rounds. The test fails when:
 
 * at an eight-beat sink, a first beat comes more than 43 cycles after the port's previous tlast while
   a frame that was in before the turnover is still queued, at the turnover or later in the round;
-* a protected-class frame has more than 64 ready cycles from E to its first beat. T and E are those
-  of the specification, and the frame taken as already in transmission is the last one whose first
-  beat came no later than T + 32 and whose tlast came no earlier than T;
+* a protected-class frame has more than 64 ready cycles from E to its first beat. T, t0 and E are
+  those of the specification, with the append bound A = 3 x NUM_PORTS + 4: the next frame after t0
+  counts as already in transmission when t0 came by T + A and its first beat within 43 cycles of
+  t0;
 * a protected-class frame queued before the turnover is not the next frame of its port;
 * a sink sees tvalid low inside a frame while tready is high (eight-beat), or runs empty inside a
   frame (either kind);
 * a copy is lost, a counter differs from the monitors, or the model disagrees, as in the other
   tests.
 
-The specification gives the gap at a turnover only as an estimate. We hold eight-beat ports to the
-43 cycles on which its line-rate statement rests. The gaps at 256-beat ports are printed without a
-limit, because such a sink has more than eight beats in hand.
+The 43-cycle bound is checked at eight-beat ports only. The gaps at 256-beat ports are printed
+without a limit, because such a sink has more than eight beats in hand.
 
 Plusargs widen the test. ``+ROUNDS`` sets the number of rounds. ``+PROTECTED_PORTS=n`` gives n ports
 a protected frame in each round, spread evenly from port ``round % NUM_PORTS``, and all n are sent
@@ -357,7 +357,10 @@ first beat and the ready cycles between E and the first beat.
 Results
 ~~~~~~~
 
-The list lines were run with ``make test DIR=dv/tb/v16`` and ``DIR=dv/tb/v8``. The other runs used
+The first table was measured before the egress paced its refills behind the work already in the
+sink, and with the earlier window of the specification, under which a frame counted as already in
+transmission only when its first beat came by T + 32. The list lines were run with ``make test
+DIR=dv/tb/v16`` and ``DIR=dv/tb/v8``. The other runs used
 builds of the same test with ``+SEED``, ``+PROTECTED_PORTS`` and ``+PROTECTED_PACED`` on the command
 line.
 The slowest port column gives the longest gap from the turnover to a port's next first beat, in
@@ -402,7 +405,22 @@ Findings:
 * No sink saw tvalid low inside a frame while ready, and no sink ran empty inside a frame.
 
 ``v16_turnover_late_protected`` (seed 45), ``v16_turnover_protected`` (four frames, seed 63) and
-``v16_turnover_protected_half`` (eight frames, seed 62) keep these failures in the V16 list.
+``v16_turnover_protected_half`` (eight frames, seed 62) keep these seeds in the V16 list.
+
+With the refill pacing and the present window, all three pass, as does ``v16_turnover_all``
+(``make test DIR=dv/tb/v16``):
+
+================================= ============= ========== =============
+list line                         slowest port  gaps       protected
+                                                over 43    ready cycles
+================================= ============= ========== =============
+v16_turnover_all                  38            0          10
+v16_turnover_late_protected       38            0          13
+v16_turnover_protected            40            0          16
+v16_turnover_protected_half       38            0          21
+================================= ============= ========== =============
+
+The seeds and options of the other rows of the first table have not been run again on this RTL.
 
 Random tests on more seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
