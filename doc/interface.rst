@@ -191,7 +191,8 @@ H               the cell headroom: 32 cells, or NUM_CELLS / 4 where that is smal
                 small build)
 H_e             the entry headroom: 2 x NUM_PORTS entries. For 43 cycles after a first cell
                 had a copy refused for lack of a free or shared entry, H_e is 45 - NUM_PORTS
-                where that is larger. Either value is taken as NUM_CELLS / 4 where that is
+                where that is larger. A copy over its class limit is refused for the limit and
+                does not raise H_e. Either value is taken as NUM_CELLS / 4 where that is
                 smaller (V16 32, V8 16 or 37, small build 8)
 =============== ================================================================================
 
