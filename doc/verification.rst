@@ -420,7 +420,19 @@ v16_turnover_protected            40            0          16
 v16_turnover_protected_half       38            0          21
 ================================= ============= ========== =============
 
-The seeds and options of the other rows of the first table have not been run again on this RTL.
+The other rows of the first table were run again on this RTL from the same V16 build:
+
+======================================== ========== ============ ========== ============= ========
+run                                      seeds      slowest      gaps       protected     result
+                                                    port         over 43    ready cycles
+======================================== ========== ============ ========== ============= ========
+V16, one protected frame                 41 to 52   38           0          15            pass
+V16, four protected frames               61, 64     40           0          16            pass
+V16, eight protected frames at 1 Gb/s    62, 71     44 (deep)    0          28            pass
+V16, sixteen protected frames            61         37           0          43            pass
+======================================== ========== ============ ========== ============= ========
+
+The 44-cycle gap was at a 256-beat sink, where no limit applies. The V8 rows were not run again.
 
 Random tests on more seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
