@@ -263,8 +263,9 @@ when it is dropped. A write in tail-drop mode sets two amounts:
 
 The raises of several writes add up. The shortfall is kept per queue. A write to q replaces the
 shortfall that an earlier write left on q and never adds to it, and first cells use the sum of the
-shortfalls of all queues. Writing the same value to q again therefore changes that sum only by what
-the rest owed on q has changed since the earlier write. The raise and every shortfall return to zero
+shortfalls of all queues. Writing the same value to q again sets the shortfall of q anew from owed[q]
+and used[q] as they are after that write. Between writes to q its shortfall does not fall as the
+owed cells are written or the owed frames end. The raise and every shortfall return to zero
 in the cycle after every frame in flight at any of those writes has ended, and they are zero after
 reset. A write in pushout mode sets neither amount and does not extend the time they are kept.
 A raise at a full buffer can also leave free below held. Exemption then still holds only while free
