@@ -151,7 +151,10 @@ module mlw_admission
 
   // RESERVE WRITES
   held_t reserve_raise;
-  held_t reserve_shortfall;
+  held_t shortfall_carry;
+  held_t shortfall_add_d1;
+  logic shortfall_clear;
+  held_t tail_need_q;  // 32 + shared_rest + shortfall, less the written queue's old shortfall
   logic write_valid_d1;
   queue_index_t write_queue_d1;
   count_t write_old_d1;
@@ -475,11 +478,10 @@ module mlw_admission
   end
 
   // TAIL-DROP ROOM
-  // The rests of the frames in flight are kept as running totals, so no sum over ports is
-  // formed in the slot cycle.
-  assign tail_need = add_saturated(
-      reserve_shortfall, HELD_W'(shared_rest_q) + HELD_W'(MAX_FRAME_CELLS)
-  );
+  // The need is kept in a register, and in the cycle after a RESERVE write only the written
+  // queue's new shortfall is added to it. It needs no saturation, because no queue's shortfall
+  // exceeds the rests of NUM_PORTS frames.
+  assign tail_need = tail_need_q + shortfall_add_d1;
   assign tail_room = HELD_W'(shared_free) >= tail_need;
 
   // A frame is exempt only while free covers a maximum frame and what every frame in flight may
@@ -704,6 +706,41 @@ module mlw_admission
     end
   end
 
+  // The need has each outcome of the slot summed ahead too, with and without the shortfall.
+  held_t tail_kept_base;
+  held_t tail_cleared_base;
+  held_t [3:0] tail_kept;
+  held_t [3:0] tail_cleared;
+  logic [1:0] rest_outcome;
+
+  localparam int unsigned REST_UNCHANGED = 0;
+  localparam int unsigned REST_LEFT = 1;
+  localparam int unsigned REST_KEPT = 2;
+  localparam int unsigned REST_CHARGED = 3;
+
+  assign tail_kept_base = HELD_W'(MAX_FRAME_CELLS) + shortfall_carry;
+  assign tail_cleared_base = HELD_W'(MAX_FRAME_CELLS);
+  assign tail_kept[REST_UNCHANGED] = tail_kept_base + HELD_W'(shared_rest_q);
+  assign tail_kept[REST_LEFT] = tail_kept_base + HELD_W'(shared_rest_left);
+  assign tail_kept[REST_KEPT] = tail_kept_base + HELD_W'(shared_rest_kept);
+  assign tail_kept[REST_CHARGED] = tail_kept_base + HELD_W'(shared_rest_charged);
+  assign tail_cleared[REST_UNCHANGED] = tail_cleared_base + HELD_W'(shared_rest_q);
+  assign tail_cleared[REST_LEFT] = tail_cleared_base + HELD_W'(shared_rest_left);
+  assign tail_cleared[REST_KEPT] = tail_cleared_base + HELD_W'(shared_rest_kept);
+  assign tail_cleared[REST_CHARGED] = tail_cleared_base + HELD_W'(shared_rest_charged);
+
+  assign rest_outcome = !(cell_written || frame_released) ? 2'(REST_UNCHANGED) :
+      !(rest_after_valid && !frame_exempt) ? 2'(REST_LEFT) :
+      charge_now ? 2'(REST_CHARGED) : 2'(REST_KEPT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_need_q <= HELD_W'(MAX_FRAME_CELLS);
+    end else begin
+      tail_need_q <= shortfall_clear ? tail_cleared[rest_outcome] : tail_kept[rest_outcome];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_total_q <= '0;
@@ -772,7 +809,9 @@ module mlw_admission
       .flight_slot     (flight_slot),
       .slot_port       (slot_port),
       .raise           (reserve_raise),
-      .shortfall       (reserve_shortfall),
+      .shortfall_carry (shortfall_carry),
+      .shortfall_add_d1(shortfall_add_d1),
+      .shortfall_clear (shortfall_clear),
       .write_valid_d1  (write_valid_d1),
       .write_queue_d1  (write_queue_d1),
       .write_old_d1    (write_old_d1),

@@ -28,7 +28,9 @@ module mlw_admission_reserve_write
     input logic [PORT_INDEX_W-1:0] slot_port,
 
     output logic [HELD_W-1:0] raise,
-    output logic [HELD_W-1:0] shortfall,
+    output logic [HELD_W-1:0] shortfall_carry,
+    output logic [HELD_W-1:0] shortfall_add_d1,
+    output logic shortfall_clear,
     output logic write_valid_d1,
     output logic [QUEUE_INDEX_W-1:0] write_queue_d1,
     output count_t write_old_d1,
@@ -51,6 +53,7 @@ module mlw_admission_reserve_write
   logic tail_write_d1_q;
   logic [COUNT_W:0] write_used_d1_q;
   owed_t write_owed_d1_q;
+  owed_t write_old_shortfall_d1_q;  // written queue, as left by the write's cycle
 
   // GUARD
   // The slot port's bit is kept apart, so only one gate follows the slot decision.
@@ -64,18 +67,29 @@ module mlw_admission_reserve_write
 
   // SHORTFALL
   // The owed reserve and used count of the written queue are taken as they stand after the
-  // write's cycle, so the shortfall is formed one cycle later.
+  // write's cycle, so the shortfall is formed one cycle later. The old shortfall of that queue is
+  // selected in the write's cycle instead, which keeps the queue decode out of the slot path.
   logic [COUNT_W:0] unused_d1;
   owed_t shortfall_add;
+  held_t shortfall;
+  owed_t write_old_shortfall;
 
   assign unused_d1 = ({1'b0, write_value_d1} > write_used_d1_q) ?
       {1'b0, write_value_d1} - write_used_d1_q : '0;
   assign shortfall_add = ((COUNT_W + 1)'(write_owed_d1_q) > unused_d1) ?
       owed_t'((COUNT_W + 1)'(write_owed_d1_q) - unused_d1) : '0;
   assign shortfall = tail_write_d1_q ?
-      shortfall_q - held_t'(queue_shortfall_q[write_queue_d1]) + held_t'(shortfall_add) :
-      shortfall_q;
+      shortfall_q - held_t'(write_old_shortfall_d1_q) + held_t'(shortfall_add) : shortfall_q;
+  assign shortfall_add_d1 = tail_write_d1_q ? held_t'(shortfall_add) : '0;
   assign raise = raise_q;
+
+  // A write in the cycle after another to the same queue finds that queue's new value only here.
+  assign write_old_shortfall = (tail_write_d1_q && write_queue_d1 == write_queue) ? shortfall_add :
+      queue_shortfall_q[write_queue];
+
+  // What the tail-drop need keeps of the shortfall when the guard stays set
+  assign shortfall_carry = shortfall - (tail_write ? held_t'(write_old_shortfall) : '0);
+  assign shortfall_clear = guard_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +132,7 @@ module mlw_admission_reserve_write
       write_value_d1  <= '0;
       write_used_d1_q <= '0;
       write_owed_d1_q <= '0;
+      write_old_shortfall_d1_q <= '0;
     end else begin
       write_valid_d1  <= reserve_write;
       tail_write_d1_q <= tail_write;
@@ -127,6 +142,9 @@ module mlw_admission_reserve_write
         write_value_d1  <= write_value;
         write_used_d1_q <= write_used_after;
         write_owed_d1_q <= write_owed_after;
+      end
+      if (tail_write) begin
+        write_old_shortfall_d1_q <= guard_empty ? '0 : write_old_shortfall;
       end
     end
   end

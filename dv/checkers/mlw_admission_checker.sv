@@ -60,7 +60,11 @@ module mlw_admission_checker
     input logic [HELD_W-1:0] held_entries_q,
     input logic [OWED_W-1:0] owed_total_q,
     input logic [HELD_W-1:0] shortfall_q,
-    input logic [NUM_QUEUES-1:0][OWED_W-1:0] queue_shortfall_q
+    input logic [NUM_QUEUES-1:0][OWED_W-1:0] queue_shortfall_q,
+    input logic tail_write_d1_q,
+    input logic [QUEUE_INDEX_W-1:0] write_queue_d1,
+    input logic [OWED_W-1:0] shortfall_add,
+    input logic [HELD_W-1:0] tail_need
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -186,6 +190,19 @@ module mlw_admission_checker
 
   a_shortfall_total :
   assert property (@(posedge clk) disable iff (!rst_n) int'(shortfall_q) == shortfall_now);
+
+  // The registered need against the full sum, with the written queue's new shortfall
+  int unsigned tail_need_now;
+
+  always_comb begin
+    tail_need_now = MAX_FRAME_CELLS + int'(shared_rest_q) + shortfall_now;
+    if (tail_write_d1_q) begin
+      tail_need_now = tail_need_now - int'(queue_shortfall_q[write_queue_d1]) + int'(shortfall_add);
+    end
+  end
+
+  a_tail_need :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tail_need) == tail_need_now);
 
   // Removals seen in one cycle are on different queues.
   a_removals_distinct :
@@ -383,5 +400,9 @@ bind mlw_admission mlw_admission_checker #(
     .held_entries_q                (u_entries.held_entries_q),
     .owed_total_q                  (owed_total_q),
     .shortfall_q                   (u_reserve_write.shortfall_q),
-    .queue_shortfall_q             (u_reserve_write.queue_shortfall_q)
+    .queue_shortfall_q             (u_reserve_write.queue_shortfall_q),
+    .tail_write_d1_q               (u_reserve_write.tail_write_d1_q),
+    .write_queue_d1                (write_queue_d1),
+    .shortfall_add                 (u_reserve_write.shortfall_add),
+    .tail_need                     (tail_need)
 );
