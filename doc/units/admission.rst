@@ -129,6 +129,11 @@ slot on the decision in the same cycle. We keep the decision short as follows:
   owed values of a RESERVE write.
 * The guard keeps the slot port's bit apart, so the test for an empty guard, which clears the raise
   and the shortfalls, is one gate behind the decision.
+* The tail-drop need, ``32 + shared_rest + shortfall``, is kept in the register ``tail_need_q``. Its
+  next value is summed ahead for each outcome of ``shared_rest`` and for a cleared and a kept
+  shortfall. In the cycle after a RESERVE write the register holds the need without the written
+  queue's old shortfall, and only that queue's new shortfall is added to it. The tail-drop check is
+  a single compare in every other cycle.
 * The entry copies taken inside their reserve are registered as a mask and counted in the next
   cycle, where ``held_entries`` uses them anyway.
 
@@ -151,14 +156,14 @@ worst setup path, slow     ``ingress_admission_cell_s1``    ``write_queue_d1_q``
                            class bits to ``used_q``         ``admission_csr_drop_copies``
 ========================== ================================ ================================
 
-All figures come from ``make synth SYNTH_VARIANTS=admission_v8`` and are taken before layout. The
-slot cycle still misses 64 MHz at the slow corner. The worst path now starts at the registered
-RESERVE write. Its queue selects that queue's shortfall through a NUM_QUEUES-to-1 multiplexer, whose
-decode net (449 loads) is left unbuffered and takes 6.2 ns alone. The shortfall then passes two
-adders into the tail-drop need and the free-cell cover of exemption, and so into the write decision.
-The next step is to register the written queue's old shortfall in the cycle of the write, with the
-replacement and the clearing of that cycle forwarded, and to keep the tail-drop need as a register
-of its own.
+All figures come from ``make synth SYNTH_VARIANTS=admission_v8`` and are taken before layout. In
+the "after" column the worst path started at the registered RESERVE write. Its queue selected that
+queue's shortfall through a NUM_QUEUES-to-1 multiplexer, whose decode net (449 loads) was left
+unbuffered and took 6.2 ns alone, and the shortfall then passed two adders into the tail-drop need.
+We now select the old shortfall in the cycle of the write and keep the tail-drop need in its own
+register, as described above.
+
+The timing of this change has not been measured yet.
 
 Held totals
 -----------
@@ -225,9 +230,21 @@ register them after the cycle's events together with the new value, and the shor
 the next cycle. The first cell decided in that cycle sees ``shortfall_q`` with the old value of the
 written queue taken out and the new one added.
 
+The old value is selected in the cycle of the write and registered as ``write_old_shortfall_d1_q``.
+Two cases of that cycle are forwarded:
+
+* a write to the same queue in the cycle before gives its new shortfall, which reaches
+  ``queue_shortfall_q`` only at the end of the cycle;
+* an empty guard gives zero, because every shortfall is cleared at the end of the cycle.
+
 Before the shortfall was kept per queue, each write added its shortfall to one total. A queue
 written again while its exempt frames were in flight then counted the same owed cells twice, and
 new frames could be refused for as long as the writes kept coming.
+
+A queue's shortfall is not lowered between writes to it. While other ports keep the guard set, it
+can outlive the exempt frames it was kept for, and first cells in tail-drop mode are then refused
+for cells that no frame is owed. Recomputing the shortfall of a queue, clamped to its present
+value, whenever ``used`` or ``reserved_rest`` of that queue changes would remove this.
 
 A raise at a full buffer can leave free below ``held_cells``. The reserves are then not backed by
 free cells, and exempt frames on different queues could compete for the same free cells. So a frame
@@ -367,10 +384,11 @@ Checker
 -------
 
 ``mlw_admission_checker`` is bound into every instance. It checks exactly one of write and drop
-while the slot is valid and neither otherwise, drop on error cells, the four running totals
+while the slot is valid and neither otherwise, drop on error cells, the running totals
 against the full sums (held cells and ``owed_total`` in the same cycle, held entries one cycle
-late, and the shortfall total against the per-queue shortfalls), both status registers against
-the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
+late, the shortfall total against the per-queue shortfalls, and the tail-drop need against
+``32 + shared_rest`` plus the per-queue shortfalls with a write's new value), both status registers
+against the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
 first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
 ``queue_free_entries``, requests only on the previous cycle's Max with a key above zero, never on the
