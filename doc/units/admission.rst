@@ -145,16 +145,16 @@ clock period as external delay, so the write decision must be ready about 11.5 n
 The new figures were taken before the entry pool and the RESERVE-write logic moved into their own
 modules.
 
-========================== ================================ ================================
-figure                     before                           after
-========================== ================================ ================================
-cells                      169,508                          195,931
-setup slack, slow corner   -9.280 ns                        -6.708 ns
-setup slack, fast corner   +0.448 ns                        +2.050 ns
-hold slack, slow and fast  +0.188 ns, +0.023 ns             +0.188 ns, +0.023 ns
-worst setup path, slow     ``ingress_admission_cell_s1``    ``write_queue_d1_q`` to
-                           class bits to ``used_q``         ``admission_csr_drop_copies``
-========================== ================================ ================================
+========================== ============================= ============================= =============================
+figure                     before                        after                         registered need
+========================== ============================= ============================= =============================
+cells                      169,508                       195,931                       219,640
+setup slack, slow corner   -9.280 ns                     -6.708 ns                     -5.246 ns
+setup slack, fast corner   +0.448 ns                     +2.050 ns                     +2.531 ns
+hold slack, slow and fast  +0.188 ns, +0.023 ns          +0.188 ns, +0.023 ns          +0.188 ns, +0.023 ns
+worst setup path, slow     ``ingress_admission_cell_s1`` ``write_queue_d1_q`` to       ``queue_free_entries`` to
+                           class bits to ``used_q``      ``admission_csr_drop_copies`` ``total_pending_frames_q``
+========================== ============================= ============================= =============================
 
 All figures come from ``make synth SYNTH_VARIANTS=admission_v8`` and are taken before layout. In
 the "after" column the worst path started at the registered RESERVE write. Its queue selected that
@@ -163,7 +163,9 @@ unbuffered and took 6.2 ns alone, and the shortfall then passed two adders into 
 We now select the old shortfall in the cycle of the write and keep the tail-drop need in its own
 register, as described above.
 
-The timing of this change has not been measured yet.
+With the registered need the worst path starts at the free entries from the queue manager
+(``queue_free_entries``) and ends at the pending-frame total of the entry pool.
+The slot cycle still misses 64 MHz at the slow corner.
 
 Held totals
 -----------
