@@ -371,7 +371,8 @@ deep sink.
      - The RESERVE-write subsection said that rewriting the same value changes the shortfall only
        by the change in the rest owed, which is false when the used count changed too.
      - specification gap
-     - The sentence is removed.
+     - The sentence is restated: a rewrite sets the shortfall of q anew from the rest owed and the
+       used count as they are after that write.
      - reserve_cut_repeat
    * - 34
      - RESERVE[q] is raised from 0 to 64 within the model's window of a first cell to q, with

@@ -74,6 +74,7 @@ coverage build and reports the tests, the coverage and the cover points.
 | `make synth-gates` | generic gates and flops per unit, without technology mapping |
 | `make pnr` | layout of the units one by one from `syn/config.mk` and `syn/constraints.sdc` |
 | `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, one frame delivered |
+| `make gls-layout` | the same check with the routed netlists of the five units laid out at the small build's size |
 
 RTL file lists are `rtl/mlw_tm_v16.f`, `rtl/mlw_tm_v8.f` and `rtl/mlw_tm_small.f`. Define
 `MLW_SYNTHESIS` to map the RAM wrappers onto the SG13G2 SRAM macros.
@@ -86,25 +87,27 @@ Every figure was measured by the make target named beside it, on the RTL of this
 |---|---|---|---|
 | Use case 1, V16: 300,000 cycles of line-rate unicast, 64 to 2,000 bytes | no loss, no underrun, order kept; 0.489 cell reads per cycle, 0.971 Gb/s per port | no loss, no underrun, order kept | `make test TEST=v16_uc1_line_rate` |
 | Use case 1, V8 | no loss, no underrun, order kept; 0.973 Gb/s per port | same | `make test TEST=v8_uc1_line_rate` |
-| Egress tlast to next first beat, next frame queued (V16) | mean 10.7, max 21 cycles | covered by the eight-beat sink (43 cycles) | `make test TEST=v16_uc1_line_rate` |
+| Egress tlast to next first beat, next frame queued (V16) | mean 9.0, max 12 cycles | 43 cycles | `make test TEST=v16_uc1_line_rate` |
 | Deep cut-through sinks (256 beats) | no underrun; 0.945 (V16) and 0.960 (V8) Gb/s per port | no underrun | `make test TEST=v16_cut_through` |
-| Use case 2, V16: frame loss against exact pushout | 0.1691 against 0.1689 (0.1%) | within 10% | `make test TEST=v16_hot_spot` |
+| Use case 2, V16: frame loss against exact pushout | 0.1691 against 0.1693 (-0.1%) | within 10% | `make test TEST=v16_hot_spot` |
 | Use case 2, V16: mean victim length over longest length | 0.999 over 857 pushouts | 0.9 | `make test TEST=v16_hot_spot` |
-| Use case 2, V8: loss against exact pushout, victim ratio | 0.1872 against 0.1861 (0.6%), 1.000 | within 10%, 0.9 | `make test TEST=v8_hot_spot` |
+| Use case 2, V8: loss against exact pushout, victim ratio | 0.1872 against 0.1868 (0.2%), 1.000 | within 10%, 0.9 | `make test TEST=v8_hot_spot` |
 | Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +2.6% and 0.0%, victim ratios 0.990 and 0.985 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
-| Use case 3, V16: protected-class loss, latency after E | 0 of 87 lost; at most 10 ready cycles | no loss; 64 cycles | `make test TEST=v16_isolation` |
+| Use case 3, V16: protected-class loss, latency after E | 0 of 87 lost; at most 6 ready cycles | no loss; 64 cycles | `make test TEST=v16_isolation` |
 | Use case 3, V16: pushouts below a reserve | none of 940 (smallest margin 26 cells) | none | `make test TEST=v16_isolation` |
 | Use case 3, V8 | 0 of 40 lost; at most 14 ready cycles; none of 392 below a reserve | as V16 | `make test TEST=v8_isolation` |
-| Protected frame when every port turns over together, V16 and V8 | first beat at most 9 cycles after the common tlast; slowest port 40 (V16) and 21 (V8) | 64 cycles | `make test TEST=v16_protected_turnover` |
+| Protected frame when every port turns over together, V16 and V8 | first beat at most 9 cycles after the common tlast; slowest port 37 (V16) and 21 (V8) | 64 cycles | `make test TEST=v16_protected_turnover` |
+| Every port turning over in one cycle, frames of 3 to 32 cells queued, V16 and V8 | slowest port 38 (V16) and 21 (V8) at eight-beat sinks; protected frames at most 10 ready cycles after E (21 with eight protected frames) | 43 cycles; 64 ready cycles | `make test TEST=v16_turnover_all`, `TEST=v8_turnover_all`, `TEST=v16_turnover_protected_half` |
 | Use case 4, V16 and V8: queue appends under broadcast overload | 1.000 per cycle (64.0 M/s) on both | 64 M/s | `make test TEST=v16_uc4_broadcast_rate`, `TEST=v8_uc4_broadcast_rate` |
 | Paused two-copy case: copies lost against exact pushout | V16 9 against 8, V8 8 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
 | Line and branch coverage of `rtl/`, unit and top-level tests merged | 100.0% of 395 line points and 99.8% of 516 branch points after 5 exclusions with reasons (99.3% and 99.6% before) | 90% each | `make coverage` |
 | Test plan cover points | 14 of 14 hit | all | `make coverage` |
 | Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 14 | pass | `make formal` |
 | Planted RTL faults (deliberate test bugs) | 29 of 31 killed, 2 waived with reasons (M006 equivalent) | all killed, at most two waived | `make mutants` |
-| V16 size before mapping | 481,894 generic gates, 79,257 flops, 78 SRAM macros | | `make synth-gates` |
-| V8 synthesis at full size | 534,835 cells, 43,622 flops, 78 SRAM macros, 24.73 mm2; worst setup slack -17.698 ns slow and +1.181 ns fast, hold -0.744 ns slow and -0.333 ns fast before layout; V16 did not finish | 64 MHz at the slow corner | `make synth` |
-| Gate-level check of the small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
+| V8 synthesis at full size, before the registered tail-drop need | 601,048 cells, 44,145 flops, 75 SRAM macros, 24.40 mm2; worst setup slack -5.240 ns slow and +6.720 ns fast, hold -0.805 ns slow and -0.356 ns fast before layout; V16 did not finish mapping | 64 MHz at the slow corner | `make synth` |
+| Admission engine alone at V8 size | 219,640 cells; worst setup slack -5.246 ns slow and +2.531 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
+| Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
+| Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
 | `.ci/run` on the 8-core machine | 204 passed, 0 failed in 34 minutes (formal 2, coverage 13, mutants 18), with niced synthesis runs sharing the machine | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
@@ -116,56 +119,55 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 its reason. Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so they run
 and report on every test run without failing it.
 
-- `v16_tail_drop_reserves` and `v8_tail_drop_reserves` fail on the reference model's check. After a
-  reserve is raised in tail-drop mode the block sends frames that the model holds no copy of. The
-  model does not yet follow the specification's RESERVE-write rules (the raise and the shortfall),
-  so it is probably the model that is wrong, but the frames have not been traced. Until they are,
-  this counts as possible data corruption. The tests' own checks pass: no admitted frame in flight
-  is lost at the raise (0 of 8 in V16) or at the cut (0 of 4), and the admission checker's no-cut
-  assertion does not fire.
-- Repeated RESERVE writes to one queue in tail-drop mode add the same shortfall again. While a frame
-  charged to that queue is in flight, new frames can then be refused for as long as the writes keep
-  coming. No admitted frame is cut. Found in review and not yet tested.
-- V8 misses 64 MHz at the slow corner by 17.7 ns in the admission engine (`make synth`, after
-  high-fanout nets are buffered, before layout). The worst path runs from the class field of the
-  write-slot cell through the slot decision into the RESERVE-write shortfall register. The engine
-  before its incremental rewrite, timed without that buffering, missed by 2.0 ns from the same start
-  point, so the rewrite, which added the RESERVE-write rules of tail-drop mode, made the slot cycle
-  deeper. The slot decision and the updates that follow it need a register stage between them.
-  Hold misses of up to 0.744 ns at SRAM macro inputs are left to the layout's hold repair. The V16
-  synthesis had not finished mapping the admission engine after more than an hour, so V16 has only
-  its generic gate count.
-- The queue manager shows a queue's new head straight from the entry RAM read data in the cycle
-  after a removal (about 7.4 ns into the cycle at the slow corner). That value feeds the admission
-  keys, Max, the write-slot decision on key[Max], the pushout trigger and the egress choice, a path
-  estimated at about 16 ns against 15.625 ns. It has not been timed. Reading the successor of Max's
-  head one cycle ahead would take the RAM out of these paths.
-- In the admission engine the per-queue counters (used, pending, pending frames, reserve owed) are
-  updated after the copy ranking and the write decision in the same cycle. The V8 synthesis before
-  the incremental rewrite failed setup by 2.029 ns on these endpoints. Keys are still computed for
-  every queue, because by our estimate that is smaller than a key read port per compare, but no
-  synthesis has compared the two.
-- `make pnr` has no figure. No unit finished routing here. The queue manager at 4 ports, 2 classes
-  and 1,024 cells stopped in global routing with overflow, at -0.033 ns setup after clock-tree
-  synthesis, and the admission engine of the small build reached +0.126 ns after clock-tree
-  synthesis. The layout report script has never run on a finished layout. The gate-level check
-  runs on the synthesized small build, which has not been laid out.
-- When 14 or more ports turn over in one cycle with frames of three or more cells, a cycle model of
-  the read-slot rules gives 48 to 50 cycles from tlast to the first beat of the last port, past the
-  43 cycles that the eight-beat sink covers, because late refills of the earlier ports take the read
-  slot. No test shows it yet. `egress_burst` sees 26 and 27 cycles on seeds 1 and 6, past the 24
-  budgeted.
+- The block misses 64 MHz at the slow corner in the admission engine. `make synth SYNTH_VARIANTS=v8`
+  of the block before the tail-drop need was registered gave -5.240 ns, from the RESERVE-write
+  queue through the written queue's shortfall into the held-cell total. With that need registered,
+  the engine alone at V8 size gives -5.246 ns (`make synth SYNTH_VARIANTS=admission_v8`), now from
+  the free-entry count into the pending-frame total. Before the two passes on the slot path it gave
+  -9.280 ns, and -6.708 ns after the first. About half of each path is buffers that the area script places after
+  nearly every gate. The delay-driven script (`ABC_AREA=0`) took the engine of the earlier RTL from
+  -9.280 to -5.166 ns, but its run time at full size is untested. The slot decision and the counter
+  updates that follow it still need a register stage between them. Hold misses of up to 0.805 ns at
+  SRAM macro inputs are left to the layout's hold repair.
+- The V16 synthesis had not finished mapping the admission engine after more than 50 minutes on a
+  loaded machine, so V16 has no cell count or timing figure.
+- `make pnr` passes for the replicator only. The queue manager, on a 2,400 x 2,000 um die with a
+  40 um halo, finished global routing without overflow at +0.001 ns setup and ran out of its
+  two-hour limit in detailed routing. The cell buffer's 5,600 um floorplan has not been placed, and
+  the admission engine, registers, egress and ingress have not finished a run. `make gls` runs on
+  the synthesized small build, and `make gls-layout`, which needs the five routed small-size units,
+  has not run.
+- `egress_turnover_protected` fails (a known failure). When half the ports start short
+  protected-class frames just after every port turned over in one cycle, their starts and refills
+  go first, and the last lower-class port waits 44 to 46 cycles from tlast to its first beat, past
+  the 43 cycles of the specification. With 5% of cycles taking the reader's bank,
+  `egress_turnover_mixed` reaches 44 to 49 in trials, and the turnover tests take no bank. A port
+  that could start after one cell when its sink holds enough work would halve the start reads.
+- The unit test `egress_burst` sees 26 and 27 cycles from tlast to the next first beat on seeds 1
+  and 6, past the 24 cycles the architecture budgets, because k ports turning over together need
+  about 2k + 5 cycles. The specification's bound is 43 cycles.
+- With a partial last beat an eight-beat sink holds 39 to 43 cycles of work at tlast, so a gap near
+  the 43-cycle bound can leave the MAC idle for up to four cycles between frames.
+- In tail-drop mode a queue's RESERVE-write shortfall is set at the write and does not fall as the
+  frames that owe it are written. While frames that were in flight at any tail-drop write keep the
+  guard set, a cut can withhold cells after the frames on that queue have ended. No admitted frame
+  is cut. Found in review, not tested.
+- Raises of one queue's reserve add up across writes (0, 20, 0, 20 gives a raise of 40 while held
+  rose by 20). The free-cell cover still bounds every admitted frame. Found by reasoning, not
+  tested.
+- The reference model drops a frame that never left at an open decision, although in pushout mode
+  the block usually stored and pushed it out, so `v16_pushout_toggle` checks 621 of 1,916 first-cell
+  and 10,344 of 21,729 later-cell decisions exactly, and the model prints, without failing, 634
+  (`v16_hot_spot`) and 647 (`v8_hot_spot`) pushouts made while its pool was above the headroom by
+  more than its margin. Within its window around a RESERVE write the model's strict view takes the
+  larger reserve also for the written queue's own frames, so near a write nothing is checked on
+  that queue's own first cells. The model counts a copy refused for both its class limit and a
+  lack of entries as an entry refusal that raises H_e, where the specification says it does not.
 - A multicast copy whose frame just lost a copy to one of the last four multicast pushouts counts
   its cells against the cell trigger for three cycles. The three cycles are measured, so they depend
   on the latency of the queue manager and the cell buffer.
 - V8's maximum tree lags the keys by about three cycles, so several pushouts can land on one queue
   before Max moves. The pushout port re-checks each one, so no reserve is broken.
-- The reference model does not follow three newer admission rules (the raise of H_e after an entry
-  refusal, the RESERVE-write raise and shortfall, and the free-cell condition on exemption). It also
-  counts frames it dropped at an open decision against free, which widens its open band, so
-  `v16_pushout_toggle` checks 9,383 decisions only within the margin. It prints, without failing,
-  pushouts made while its own pool was above the headroom by more than its margin (520 in
-  `v16_hot_spot`, 54 in `v8_hot_spot`). These have not been traced.
 - Near a full buffer the reference model follows most admission decisions that fall inside its
   timing margin instead of checking them. The counters and status registers are checked exactly.
 - The register cases run on the small build only. The V16 and V8 register maps are checked by
@@ -183,10 +185,10 @@ and report on every test run without failing it.
 - The chain FIFO holds NUM_CELLS chains, which takes three more two-port macros than planned.
   Egress releases and partial chains from ingress drops must never wait, and together they can
   outrun the walker, so a smaller FIFO would have to stall one of them.
-- The release pipeline's 4,096-bit zero-count vector and its decoders take about 40,000 cells at V8.
-- `.ci/run` took 34 minutes against the half hour it aims at, while niced synthesis runs shared the
-  machine. The mutants take 18 of them, because each mutant builds its test folder again.
-- `rtl/mlw_admission.sv` has grown to about 950 lines, past the size at which a module is split.
-  The RESERVE-write logic and the entry pool accounting would each make a module of their own.
-- The four top-level harnesses share one port module, but each still repeats the clock, the cycle
-  counter and the reset-edge counter, so a change to those lands four times.
+- `rtl/mlw_admission.sv` is still about 960 lines after the RESERVE-write logic and the entry pool
+  accounting moved into modules of their own, past the size at which a module is split.
+- The requirements ask this group next for an IEEE 802.1CB frame replication and elimination engine
+  with sequence recovery and an IEEE 802.1Qbv scheduled-traffic egress with frame preemption, each
+  usable on its own. Neither has been started.
+- `.ci/run` took 34 minutes against the half hour it aims at in its last timed run. Mutant builds
+  now reuse compiled objects through ccache and run one per job.
