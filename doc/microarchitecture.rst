@@ -207,8 +207,9 @@ one macro where the earlier count RAM took four.
 Slot path at V8
 ~~~~~~~~~~~~~~~
 
-The admission engine synthesized alone at V8 size (``make synth SYNTH_VARIANTS=admission_v8``, area
-script) misses setup by 9.280 ns at the slow corner. Its worst path starts at the class field of the
+Before the slot path was shortened, the admission engine synthesized alone at V8 size (``make
+synth SYNTH_VARIANTS=admission_v8``, area script) missed setup by 9.280 ns at the slow corner. Its
+worst path starts at the class field of the
 slot cell (``ingress_admission_cell_s1``), selects each port's column of counters, adds and compares
 them, ranks the copies and ends in the update of ``used_q``. Along it we count:
 
@@ -227,8 +228,12 @@ The delay-driven script does better on this engine. With ``make synth SYNTH_VARI
 ABC_AREA=0`` the engine has 134,770 cells (1.719 mm2, against 169,508 cells and 1.995 mm2), and
 the worst setup slack is -5.166 ns at the slow corner and +3.206 ns at the fast one. Its worst path
 runs from the same class field into ``write_owed_d1_q`` through 47 gates (9.49 ns) and 51 buffers
-(6.94 ns). Synthesis took 45 minutes on a loaded machine. Even so, the slot decision and the counter
-updates that follow it need a register stage between them.
+(6.94 ns). Synthesis took 45 minutes on a loaded machine.
+
+The two passes described in the admission engine's notes brought the area-script figure of the
+present RTL to -5.246 ns, with the worst path now from the free-entry count into the pending-frame
+total. The delay-driven script has not been run on it. The slot decision and the counter updates
+that follow it still need a register stage between them.
 
 Layout
 ~~~~~~
