@@ -178,31 +178,31 @@ notes derive both values.
 Size
 ~~~~
 
-The table gives each unit's size before layout, on the present RTL. The first two columns count
-generic Yosys gates before technology mapping (``make synth-gates``). The V8 column gives SG13G2
-cells after hierarchical synthesis with the area script (``make synth``). Making the held sums and
-reserve terms incremental took the V16 admission engine from 211,960 to 149,592 generic gates and
-the V8 one from 204,527 to 169,082 cells.
+The table gives each unit's size before layout. The first two columns count generic Yosys gates
+before technology mapping (``make synth-gates``) on the RTL before the successor flops, the packed
+release counts, the shortened slot path and the egress refill pacing. The V8 column gives SG13G2
+cells after hierarchical synthesis with the area script (``make synth``) on the present RTL except
+the registered tail-drop need of the admission engine. Making the held sums and reserve terms
+incremental had taken the V16 admission engine from 211,960 to 149,592 generic gates.
 
 =============== ================== =================== ==========================
 unit            V16 gates / flops  small gates / flops V8 cells / flops / buffers
 =============== ================== =================== ==========================
-admission       149,592 / 6,544    17,093 / 846        169,082 / 3,480 / 81,745
-queue manager   106,087 / 14,995   14,848 / 5,253      150,135 / 9,745 / 70,735
-registers       81,167 / 14,539    9,629 / 1,565       74,444 / 7,449 / 12,512
-egress          77,624 / 21,651    14,578 / 5,029      76,929 / 10,854 / 5,541
-ingress         56,992 / 18,870    13,912 / 4,744      45,765 / 9,453 / 4,096
-cell buffer     6,649 / 957        40,797 / 19,950     9,672 / 957 / 696
+admission       149,592 / 6,544    17,093 / 846        215,105 / 4,060 / 98,141
+queue manager   106,087 / 14,995   14,848 / 5,253      169,493 / 9,432 / 84,474
+registers       81,167 / 14,539    9,629 / 1,565       74,360 / 7,449 / 12,554
+egress          77,624 / 21,651    14,578 / 5,029      77,850 / 11,110 / 5,644
+ingress         56,992 / 18,870    13,912 / 4,744      45,739 / 9,453 / 4,105
+cell buffer     6,649 / 957        40,797 / 19,950     9,693 / 957 / 701
 replicator      3,781 / 1,699      3,521 / 1,672       8,805 / 1,682 / 786
-whole block     481,894 / 79,257   114,380 / 39,061    534,835 / 43,622 / 176,111
+whole block     481,894 / 79,257   114,380 / 39,061    601,048 / 44,145 / 206,405
 =============== ================== =================== ==========================
 
-The V16 and V8 blocks also hold 78 SRAM macros (24.73 mm2 in all at V8). In the small build each
+The V8 block also holds 75 SRAM macros (24.40 mm2 in all). The packed release counts take one
+macro where the earlier count RAM took four, so the block held 78 before. In the small build each
 data bank is exactly 4,096 bits, which the RAM wrapper keeps in flops, so cell data takes most of its
 flops. ABC's buffer pass builds chains rather than trees on wide fan-outs, so the buffer counts
-overstate what layout will keep. The queue manager row and the macro count predate the successor
-flops and the packed release counts described in the queue manager's notes. The packed counts take
-one macro where the earlier count RAM took four.
+overstate what layout will keep.
 
 Slot path at V8
 ~~~~~~~~~~~~~~~
