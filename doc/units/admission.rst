@@ -370,10 +370,9 @@ key arithmetic for every queue that an append, removal, head refresh or RESERVE 
 is again a multiplexer per event. Both estimates are larger than the 128 key units. These are gate
 estimates, and no synthesis run has compared the three. V8's tree needs every key in any case.
 
-The key path is a subtract and a compare in front of the tracker's multiplexers and compares. When
-the queue manager shows a refreshed head straight from the entry RAM, the key of a queue popped in
-the previous cycle starts from the RAM read data, which makes this path longer. It has not been
-timed.
+The key path is a subtract and a compare in front of the tracker's multiplexers and compares. The
+queue heads come from flops in the queue manager, also in the cycle after a removal, so the path
+starts at flops.
 
 Maximum tree (V8)
 -----------------
