@@ -100,7 +100,7 @@ Every figure was measured by the make target named beside it, on the RTL of this
 | Every port turning over in one cycle, frames of 3 to 32 cells queued, V16 and V8 | slowest port 38 (V16) and 21 (V8) at eight-beat sinks; protected frames at most 10 ready cycles after E (21 with eight protected frames) | 43 cycles; 64 ready cycles | `make test TEST=v16_turnover_all`, `TEST=v8_turnover_all`, `TEST=v16_turnover_protected_half` |
 | Use case 4, V16 and V8: queue appends under broadcast overload | 1.000 per cycle (64.0 M/s) on both | 64 M/s | `make test TEST=v16_uc4_broadcast_rate`, `TEST=v8_uc4_broadcast_rate` |
 | Paused two-copy case: copies lost against exact pushout | V16 9 against 8, V8 8 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
-| Line and branch coverage of `rtl/`, unit and top-level tests merged | 100.0% of 395 line points and 99.8% of 516 branch points after 5 exclusions with reasons (99.3% and 99.6% before) | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/`, unit and top-level tests merged | 100.0% of 414 line points and 99.8% of 610 branch points after 5 exclusions with reasons (99.3% and 99.7% before) | 90% each | `make coverage` |
 | Test plan cover points | 14 of 14 hit | all | `make coverage` |
 | Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 14 | pass | `make formal` |
 | Planted RTL faults (deliberate test bugs) | 29 of 31 killed, 2 waived with reasons (M006 equivalent) | all killed, at most two waived | `make mutants` |
@@ -108,7 +108,7 @@ Every figure was measured by the make target named beside it, on the RTL of this
 | Admission engine alone at V8 size | 219,640 cells; worst setup slack -5.246 ns slow and +2.531 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
 | Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
 | Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
-| `.ci/run` on the 8-core machine | 204 passed, 0 failed in 34 minutes (formal 2, coverage 13, mutants 18), with niced synthesis runs sharing the machine | half an hour | `.ci/run` |
+| `.ci/run` on the 8-core machine | 217 passed, 0 failed in 30 minutes 20 seconds (formal 2, coverage 16 with 147 tests and 1 known failure, mutants 12), with a niced layout run sharing the machine | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
 test that covers it.
@@ -190,5 +190,6 @@ and report on every test run without failing it.
 - The requirements ask this group next for an IEEE 802.1CB frame replication and elimination engine
   with sequence recovery and an IEEE 802.1Qbv scheduled-traffic egress with frame preemption, each
   usable on its own. Neither has been started.
-- `.ci/run` took 34 minutes against the half hour it aims at in its last timed run. Mutant builds
-  now reuse compiled objects through ccache and run one per job.
+- `.ci/run` took 30 minutes 20 seconds, just past the half hour it aims at, with a niced layout run
+  sharing the machine. Coverage takes 16 minutes of it, most of that in building the top-level test
+  folders.
