@@ -364,9 +364,9 @@ module mlw_pushout_harness
 
   function automatic void check_latency(int port, mlw_frame f, longint first);
     longint t = f.last_cycle;
-    longint e = t;
-    longint t0;
-    int next = -1;
+    longint e;
+    longint starts[$];
+    longint ends[$];
     longint ready;
     int last = (interval_next[port] + INTERVALS - 1) % INTERVALS;
 
@@ -383,21 +383,11 @@ module mlw_pushout_harness
       end
     end
 
-    // The frame sent at T ends at t0. The next one was chosen before the append, so it counts as
-    // already in transmission, when t0 comes by T + A and it starts within the turnover gap.
-    t0 = t;
     for (int i = 0; i < INTERVALS; i++) begin
-      if (interval_start[port][i] >= 0 && interval_start[port][i] <= t && t <= interval_end[port][i])
-        t0 = interval_end[port][i];
+      starts.push_back(interval_start[port][i]);
+      ends.push_back(interval_end[port][i]);
     end
-    for (int i = 0; i < INTERVALS; i++) begin
-      if (interval_start[port][i] > t0 || (t0 == t && interval_start[port][i] >= t)) begin
-        if (next < 0 || interval_start[port][i] < interval_start[port][next]) next = i;
-      end
-    end
-    e = t0;
-    if (next >= 0 && t0 <= t + APPEND_BOUND && interval_start[port][next] <= t0 + TURNOVER_GAP)
-      e = interval_end[port][next];
+    e = protected_window_end(t, APPEND_BOUND, TURNOVER_GAP, starts, ends);
     if (first - e >= HISTORY) begin
       fail($sformatf(
            "port %0d: protected %s first beat at cycle %0d, %0d cycles after E (cycle %0d)",

@@ -834,14 +834,13 @@ module mlw_tb_harness
   longint latency_worst;
   string latency_worst_text;
 
-  // E is t0, or the tlast of the next frame when it was chosen before the append
   function automatic void check_protected(int round, int port, mlw_frame f, bit queued_before,
                                           longint turnover, string timing);
     int position = -1;
     longint t = f.last_cycle;
-    longint e = t;
-    longint t0;
-    int next = -1;
+    longint e;
+    longint starts[$];
+    longint ends[$];
     longint ready;
     foreach (turnover_keys[port][i]) if (turnover_keys[port][i] == f.key) position = i;
     if (position < 0) fail($sformatf("testbench: round %0d, %s not seen", round, frame_name(f)));
@@ -850,16 +849,11 @@ module mlw_tb_harness
       $display("round %0d, port %0d: another frame started ahead of the protected %s", round, port,
                frame_name(f));
     end
-    t0 = t;
     for (int i = 0; i < position; i++) begin
-      if (turnover_first[port][i] <= t && turnover_last[port][i] >= t) t0 = turnover_last[port][i];
+      starts.push_back(turnover_first[port][i]);
+      ends.push_back(turnover_last[port][i]);
     end
-    for (int i = position - 1; i >= 0; i--) begin
-      if (turnover_first[port][i] > t0 || (t0 == t && turnover_first[port][i] >= t)) next = i;
-    end
-    e = t0;
-    if (next >= 0 && t0 <= t + APPEND_BOUND && turnover_first[port][next] <= t0 + TURNOVER_GAP)
-      e = turnover_last[port][next];
+    e = protected_window_end(t, APPEND_BOUND, TURNOVER_GAP, starts, ends);
     if (turnover_first[port][position] - e >= READY_HISTORY)
       fail($sformatf("testbench: round %0d, %s too late to measure", round, frame_name(f)));
     ready = ready_history[port][int'(turnover_first[port][position] % READY_HISTORY)]
