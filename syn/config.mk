@@ -10,7 +10,8 @@ export DESIGN_NICKNAME = mlw_$(VARIANT)
 # The admission engine can also be synthesized on its own at V8 and V16 size, to time its slot
 # cycle without the rest of the block. Units are laid out on their own at 4 ports, 2 classes and 32
 # cells. The queue manager keeps 1,024 cells, so that its entry, record and stash RAMs land on
-# macros as they do at full size. The cell buffer is laid out at full size, because at 32 cells its
+# macros as they do at full size. The replication engine and the scheduled-traffic egress are
+# synthesized and laid out whole, at their shipped sizes. The cell buffer is laid out at full size, because at 32 cells its
 # banks become 18,000 flops.
 #
 # Every SRAM macro has all its pins on one edge and blocks Metal1 to Metal4, so the pins of two
@@ -44,6 +45,12 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 16 NUM_CLASSES 8 NUM_CELLS 4096
 else ifneq ($(filter $(VARIANT),egress replicator),)
 export DESIGN_NAME = mlw_$(VARIANT)
 export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2
+else ifeq ($(VARIANT),frer)
+export DESIGN_NAME = mlw_frer_v16
+FILE_LIST = rtl/mlw_frer_v16.f
+else ifeq ($(VARIANT),tas)
+export DESIGN_NAME = mlw_tas
+FILE_LIST = rtl/mlw_tas.f
 else ifeq ($(VARIANT),cell_buffer)
 export DESIGN_NAME = mlw_cell_buffer
 export VERILOG_TOP_PARAMS = NUM_CELLS 4096
