@@ -904,11 +904,15 @@ delta > 0                                passes    LOST += lost count, history s
 ======================================== ========= ===============================================
 
 The lost count of a frame with delta > 0 is the number of zero bits among history bits L - delta
-to L - 1 before the shift, which are the bits shifted out. These are counted as in the standard's
-shift of the sequence history, so after a recovery reset, positions older than the first frame also
-count as lost when they leave the history. LOST can therefore read up to L - 1 more than the
-numbers really missing after each recovery reset. For example, with L = 4 after a reset, seq 10 then 12
-gives LOST 2 (bits 2 and 3 were zero), and a further 13 gives LOST 1 (bit 3 held nothing).
+to L - 1 before the shift, which are the bits shifted out. This is the count of IEEE 802.1CB's
+vector recovery algorithm (frerCpsSeqRcvyLostPackets), which adds one for every zero bit that
+leaves the history. A recovery reset clears the history, so the positions older than the first
+frame after it hold zeros that stand for no real sequence number, and they count as lost when they
+leave. LOST therefore reads up to L - 1 more than the numbers really missing after each recovery
+reset (a reset by timeout, a restart by a STREAM_CONTROL write, or block reset). We keep the
+standard's count so that LOST agrees with the managed object that other bridges report. For
+example, with L = 4 after a reset, seq 10 then 12 gives LOST 2 (bits 2 and 3 were zero), and a
+further 13 gives LOST 1 (bit 3 held nothing), although only 11 is missing.
 
 Match recovery (algorithm 1) keeps no history:
 
@@ -946,9 +950,14 @@ frames under pass, frames with stream_valid low and short frames, whose decision
 Decisions are made at most one per cycle, in slots. Cycles are numbered from 0, the first cycle
 after reset. Port p owns the decision cycles d with ``d mod NUM_PORTS == p``.
 
+A read of a counter other than RESETS (PASSED to TAGLESS and GENERATED) takes the decision slot of
+the cycle after its setup cycle. No frame is decided in that cycle, and the port that owns it
+waits for its next cycle. Reads of other registers, erroring reads and writes take no slot.
+
 Let t be the cycle in which the frame's beat 2 (bytes 16 to 23, which hold byte R + 5 with or
 without a VLAN tag) was taken, or its last beat if the frame is shorter than 17 bytes. The frame
-is decided in the first cycle d of its port with ``d >= t + 2`` that follows the decision of the port's previous frame. Frames of one stream on
+is decided in the first cycle d of its port with ``d >= t + 2`` that follows the decision of the
+port's previous frame and whose slot is not taken by a counter read. Frames of one stream on
 several ports are therefore ordered by their decision cycles. A frame leaves only after its
 decision, so the frames of one port leave in the order they came.
 
@@ -985,17 +994,21 @@ one cycle on the output in which no input beat moves, because it leaves with one
 last beat holds more than two bytes. A stripped frame moves the beat that holds byte R (beat 1, or
 beat 2 behind a VLAN tag) without an output beat.
 
-Each port has a buffer of 32 beats and a list of 4 frames. s_axis_tready is low only while the
-buffer is full or, on a first beat, while the list holds 4 frames. While m_axis_tready is high,
-the frame at the head of the buffer is decided within NUM_PORTS + 1 cycles of its beat 2, so a full
-buffer starts to drain within NUM_PORTS + 3 cycles. With m_axis_tready high and frames of at least
-60 bytes arriving at 1 Gb/s (on average one beat every 4.1 cycles, with the usual 20 bytes of
-preamble and gap), s_axis_tready stays high. One decision slot every NUM_PORTS cycles takes 4 M
+Each port has a buffer of NUM_PORTS + 9 beats (25 at V16, 11 in the small build) and a list of 4
+frames. s_axis_tready is low only while the buffer is full or, on a first beat, while the list
+holds 4 frames. The frame at the head of the buffer is decided within NUM_PORTS + 1 cycles of its
+beat 2, plus NUM_PORTS cycles for every counter read that takes its slot. With m_axis_tready high
+and frames of at least 60 bytes arriving at 1 Gb/s (on average one beat every 4.1 cycles, with the
+usual 20 bytes of preamble and gap), s_axis_tready stays high. One decision slot every NUM_PORTS cycles takes 4 M
 frames per second at 16 ports, which covers 1 Gb/s for frames of 12 bytes or more.
 
 The output stage keeps a beat when m_axis_tready is low. Once a frame has started, tvalid can be
 low inside it only while its next input beat has not arrived, and for the one cycle in which a
-stripped frame moves the beat that holds byte R.
+stripped frame moves the beat that holds byte R. Let T be the cycle in which the frame's last
+input beat was taken. Once the frame has started to leave, m_axis_tvalid is high in every cycle
+from T + 3 until its tlast beat is taken, except for that one cycle of a stripped frame, so an
+output frame stalls for at most two cycles after its input tlast. A frame decided after T starts
+no later than two cycles after its decision.
 
 APB
 ---
