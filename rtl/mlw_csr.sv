@@ -126,11 +126,7 @@ module mlw_csr
 
   // APB PHASES
   logic apb_setup;
-  logic apb_wait;
-  logic write_pending;  // high in the second access cycle of a write that is not refused
-
-  assign apb_setup = psel && !penable;
-  assign apb_wait  = psel && penable && !pready;
+  logic write_pending;  // second access cycle of a write that is not refused
 
   // ADDRESS DECODE
   decode_t setup_decode;
@@ -276,27 +272,23 @@ module mlw_csr
   end
 
   // ACCESS STAGE
-  // PREADY rises in the second access cycle. Read data and the error are registered at the end of
-  // the first, and a write lands at the edge that completes the transfer.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready <= 1'b0;
-      pslverr <= 1'b0;
-      write_pending <= 1'b0;
-    end else begin
-      pready <= apb_wait;
-      pslverr <= apb_wait && access_error;
-      write_pending <= apb_wait && pwrite && !access_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata <= '0;
-    end else if (apb_wait) begin
-      prdata <= (pwrite || access_error) ? '0 : read_data;
-    end
-  end
+  mlw_apb_access #(
+      .DATA_W(APB_DATA_W)
+  ) u_apb_access (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (1'b1),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .access_setup    (apb_setup),
+      .access_error    (access_error),
+      .access_read_data(read_data),
+      .access_write    (write_pending)
+  );
 
   // CONFIGURATION
   logic control_write;

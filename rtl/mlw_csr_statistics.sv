@@ -212,9 +212,9 @@ module mlw_csr_statistics
       ) u_counter (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (port_clear[port][kind]),
-        .increment(port_event_p1[port][kind]),
-        .count    (port_count[port][kind])
+        .clear (port_clear[port][kind]),
+        .amount(port_event_p1[port][kind] && !port_clear[port][kind]),
+        .count (port_count[port][kind])
       );
     end
   end

@@ -67,8 +67,9 @@ module mlw_frer
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     mlw_frer_port #(
-        .STREAM_W(STREAM_W),
-        .TUSER_W (TUSER_W)
+        .STREAM_W      (STREAM_W),
+        .TUSER_W       (TUSER_W),
+        .BEAT_RAM_DEPTH(NUM_PORTS + BEAT_RAM_MARGIN)
     ) u_port (
         .clk                   (clk),
         .rst_n                 (rst_sync_n),
@@ -109,6 +110,9 @@ module mlw_frer
   outcome_t event_outcome;
   logic [LOST_W-1:0] event_lost;
   logic [NUM_STREAMS-1:0] event_resets;
+  logic regs_slot_taken;
+  logic decision_counter_read;
+  logic [STREAM_W-1:0] decision_counter_stream;
 
   mlw_frer_decision #(
       .NUM_PORTS  (NUM_PORTS),
@@ -129,6 +133,9 @@ module mlw_frer
       .regs_write_stream     (regs_write_stream),
       .regs_control_value    (regs_control_value),
       .regs_gen_seq_value    (regs_gen_seq_value),
+      .regs_slot_taken       (regs_slot_taken),
+      .decision_counter_read (decision_counter_read),
+      .decision_counter_stream(decision_counter_stream),
       .stream_control        (stream_control),
       .stream_gen_seq        (stream_gen_seq),
       .stream_recovery       (stream_recovery),
@@ -164,6 +171,9 @@ module mlw_frer
       .stream_control    (stream_control),
       .stream_gen_seq    (stream_gen_seq),
       .stream_recovery   (stream_recovery),
+      .decision_counter_read(decision_counter_read),
+      .decision_counter_stream(decision_counter_stream),
+      .regs_slot_taken   (regs_slot_taken),
       .event_valid       (event_valid),
       .event_stream      (event_stream),
       .event_outcome     (event_outcome),

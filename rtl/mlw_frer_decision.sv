@@ -27,6 +27,11 @@ module mlw_frer_decision
     input stream_control_t regs_control_value,
     input logic [SEQ_W-1:0] regs_gen_seq_value,
 
+    // COUNTER READS
+    input logic regs_slot_taken,
+    output logic decision_counter_read,
+    output logic [STREAM_W-1:0] decision_counter_stream,
+
     // STATE FOR READS
     output stream_control_t [NUM_STREAMS-1:0] stream_control,
     output logic [NUM_STREAMS-1:0][SEQ_W-1:0] stream_gen_seq,
@@ -69,7 +74,9 @@ module mlw_frer_decision
   logic [STREAM_W-1:0] decide_stream_q;
   header_t decide_header_q;
 
-  assign select_valid = running && port_decision_request[select_port_q];
+  assign select_valid = running && port_decision_request[select_port_q] && !regs_slot_taken;
+  assign decision_counter_read = select_valid;
+  assign decision_counter_stream = port_decision_stream[select_port_q];
 
   always_comb begin
     decision_port_grant = '0;

@@ -14,12 +14,13 @@ package mlw_frer_pkg;
   localparam int unsigned LOST_W = 6;  // lost count of one frame, 0 to 31
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TICK_W = 10;  // 1,024 cycles a tick
-  localparam int unsigned BUFFER_BEATS = 32;  // input buffer of a port
+  localparam int unsigned BEAT_RAM_MARGIN = 8;  // beats above NUM_PORTS in a port's beat RAM
   localparam int unsigned FRAME_SLOTS = 4;  // frames listed per port
   localparam int unsigned FRAME_INDEX_W = 2;
   localparam int unsigned KEEP_COUNT_W = 4;  // 0 to 8 bytes
   localparam int unsigned STATISTIC_W = 32;
-  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned RAM_COUNTERS = 7;  // every counter but RESETS
+  localparam int unsigned RAM_FIELD_W = 3;
 
   // R-TAG
   localparam logic [7:0] RTAG_TYPE_HIGH = 8'hF1;
@@ -63,17 +64,16 @@ package mlw_frer_pkg;
     WORD_GENERATED = 4'd10
   } stream_word_e;
 
-  // Counter order inside a stream, as in the register map
-  typedef enum logic [2:0] {
-    COUNTER_PASSED,
-    COUNTER_DISCARDED,
-    COUNTER_OUT_OF_ORDER,
-    COUNTER_ROGUE,
-    COUNTER_LOST,
-    COUNTER_TAGLESS,
-    COUNTER_RESETS,
-    COUNTER_GENERATED
-  } counter_e;
+  // Fields of a stream's counter RAM word
+  typedef enum logic [RAM_FIELD_W-1:0] {
+    RAM_PASSED,
+    RAM_DISCARDED,
+    RAM_OUT_OF_ORDER,
+    RAM_ROGUE,
+    RAM_LOST,
+    RAM_TAGLESS,
+    RAM_GENERATED
+  } ram_field_e;
 
   typedef struct packed {
     logic [TIMEOUT_W-1:0] timeout;  // ticks, 0: off
@@ -120,6 +120,18 @@ package mlw_frer_pkg;
     logic tagless;
     logic generated;
   } outcome_t;
+
+  // RAM field of a counter register, RESETS excluded
+  function automatic ram_field_e ram_field(stream_word_e word);
+    return (word == WORD_GENERATED) ? RAM_GENERATED : ram_field_e'(word - WORD_PASSED);
+  endfunction
+
+  function automatic logic [STATISTIC_W-1:0] saturating_add(logic [STATISTIC_W-1:0] count,
+                                                           logic [LOST_W-1:0] amount);
+    logic [STATISTIC_W:0] sum;
+    sum = (STATISTIC_W + 1)'(count) + (STATISTIC_W + 1)'(amount);
+    return sum[STATISTIC_W] ? '1 : sum[STATISTIC_W-1:0];
+  endfunction
 
   // Bytes of a beat from a thermometer tkeep
   function automatic logic [KEEP_COUNT_W-1:0] keep_bytes(logic [7:0] keep);

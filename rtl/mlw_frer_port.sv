@@ -1,9 +1,10 @@
-// One port of the replication engine: input buffer, R-TAG parser and frame list.
+// One port of the replication engine: beat RAM, R-TAG parser and frame list.
 module mlw_frer_port
   import mlw_frer_pkg::*;
 #(
     parameter int unsigned STREAM_W = 5,
-    parameter int unsigned TUSER_W  = 25
+    parameter int unsigned TUSER_W = 25,
+    parameter int unsigned BEAT_RAM_DEPTH = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,9 @@ module mlw_frer_port
     input logic [SEQ_W-1:0] decision_port_sequence
 );
 
-  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BEATS + 1);
+  localparam int unsigned BEAT_ADDR_W = $clog2(BEAT_RAM_DEPTH);
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_RAM_DEPTH + 1);
+  localparam logic [BEAT_ADDR_W-1:0] LAST_ADDRESS = BEAT_ADDR_W'(BEAT_RAM_DEPTH - 1);
   localparam int unsigned LIST_COUNT_W = $clog2(FRAME_SLOTS + 1);
 
   typedef logic [FRAME_INDEX_W-1:0] frame_index_t;
@@ -127,31 +130,57 @@ module mlw_frer_port
   end
 
   // BEAT BUFFER
+  // The RAM's read register is the head beat. A read is issued when the head is empty or popped,
+  // so the packer can take a beat every cycle.
   beat_t buffer_head;
   beat_t buffer_tail;
   logic buffer_empty;
   logic buffer_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // The occupancy is for the bound checker.
-  logic [BUFFER_COUNT_W-1:0] buffer_count;
-  // verilator lint_on UNUSEDSIGNAL
+  logic beat_read;
+  logic head_valid_q;
+  logic [BEAT_ADDR_W-1:0] write_address_q;
+  logic [BEAT_ADDR_W-1:0] read_address_q;
+  logic [BEAT_COUNT_W-1:0] ram_count_q;  // written and not yet read
 
   assign buffer_tail = '{data: s_axis_tdata, keep: s_axis_tkeep, last: s_axis_tlast};
+  assign buffer_full = ram_count_q == BEAT_COUNT_W'(BEAT_RAM_DEPTH);
+  assign buffer_empty = !head_valid_q;
+  assign beat_read = ram_count_q != '0 && (!head_valid_q || buffer_pop);
 
-  mlw_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(BUFFER_BEATS)
-  ) u_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (beat_take),
-      .push_data(buffer_tail),
-      .pop      (buffer_pop),
-      .pop_data (buffer_head),
-      .empty    (buffer_empty),
-      .full     (buffer_full),
-      .count    (buffer_count)
+  mlw_sram_2p #(
+      .DEPTH(BEAT_RAM_DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_beat_ram (
+      .clk          (clk),
+      .read_enable  (beat_read),
+      .read_address (read_address_q),
+      .read_data    (buffer_head),
+      .write_enable (beat_take),
+      .write_address(write_address_q),
+      .write_data   (buffer_tail)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      write_address_q <= '0;
+      read_address_q <= '0;
+      ram_count_q <= '0;
+    end else begin
+      if (beat_read) begin
+        head_valid_q <= 1'b1;
+      end else if (buffer_pop) begin
+        head_valid_q <= 1'b0;
+      end
+      if (beat_take) begin
+        write_address_q <= (write_address_q == LAST_ADDRESS) ? '0 : write_address_q + 1'b1;
+      end
+      if (beat_read) begin
+        read_address_q <= (read_address_q == LAST_ADDRESS) ? '0 : read_address_q + 1'b1;
+      end
+      ram_count_q <= ram_count_q + BEAT_COUNT_W'(beat_take) - BEAT_COUNT_W'(beat_read);
+    end
+  end
 
   // FRAME LIST
   // A frame takes its entry at its first beat and frees it when its last beat has left. Entries

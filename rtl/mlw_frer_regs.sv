@@ -34,6 +34,11 @@ module mlw_frer_regs
     input logic [NUM_STREAMS-1:0][SEQ_W-1:0] stream_gen_seq,
     input recovery_t [NUM_STREAMS-1:0] stream_recovery,
 
+    // COUNTER READS
+    input logic decision_counter_read,
+    input logic [STREAM_W-1:0] decision_counter_stream,
+    output logic regs_slot_taken,
+
     // STATISTICS EVENTS
     input logic event_valid,
     input logic [STREAM_W-1:0] event_stream,
@@ -64,12 +69,7 @@ module mlw_frer_regs
 
   // APB PHASES
   logic apb_setup;
-  logic apb_wait;
-  logic access_q;  // a transfer set up while the block was running is in its access phase
   logic write_pending;  // second access cycle of a write that is not refused
-
-  assign apb_setup = running && psel && !penable;
-  assign apb_wait  = access_q && psel && penable && !pready;
 
   // ADDRESS DECODE
   logic [STREAM_BLOCK_W-1:0] stream_block;
@@ -100,16 +100,8 @@ module mlw_frer_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_decode <= '{group: GROUP_NONE, read_only: 1'b1, stream: '0, word: WORD_CONTROL};
-      access_q <= 1'b0;
-    end else begin
-      if (apb_setup) begin
-        access_decode <= setup_decode;
-      end
-      if (apb_setup) begin
-        access_q <= 1'b1;
-      end else if (pready) begin
-        access_q <= 1'b0;
-      end
+    end else if (apb_setup) begin
+      access_decode <= setup_decode;
     end
   end
 
@@ -144,48 +136,179 @@ module mlw_frer_regs
       };
 
   // STATISTICS
-  logic [NUM_STREAMS-1:0][NUM_COUNTERS-1:0][STATISTIC_W-1:0] counter;
+  // Seven counters of a stream share one RAM word. RESETS stays in flops, because one tick cycle
+  // can time out every stream at once.
+  typedef logic [RAM_COUNTERS-1:0][STATISTIC_W-1:0] counter_word_t;
 
-  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
-    logic here;
-    logic [NUM_COUNTERS-1:0][LOST_W-1:0] amount;
-    logic [NUM_COUNTERS-1:0] clear;
+  logic counter_word_read;
+  logic [STREAM_W-1:0] counter_read_stream;
+  counter_word_t ram_read_data;
+  logic counter_write;
+  logic [STREAM_W-1:0] counter_write_stream;
+  counter_word_t counter_write_word;
 
-    assign here = event_valid && event_stream == STREAM_W'(stream);
+  mlw_sram_2p #(
+      .DEPTH(NUM_STREAMS),
+      .WIDTH($bits(counter_word_t))
+  ) u_counter_ram (
+      .clk          (clk),
+      .read_enable  (counter_word_read),
+      .read_address (counter_read_stream),
+      .read_data    (ram_read_data),
+      .write_enable (counter_write),
+      .write_address(counter_write_stream),
+      .write_data   (counter_write_word)
+  );
 
-    always_comb begin
-      amount = '0;
-      amount[COUNTER_PASSED] = LOST_W'(here && event_outcome.passed);
-      amount[COUNTER_DISCARDED] = LOST_W'(here && event_outcome.discarded);
-      amount[COUNTER_OUT_OF_ORDER] = LOST_W'(here && event_outcome.out_of_order);
-      amount[COUNTER_ROGUE] = LOST_W'(here && event_outcome.rogue);
-      amount[COUNTER_LOST] = here ? event_lost : '0;
-      amount[COUNTER_TAGLESS] = LOST_W'(here && event_outcome.tagless);
-      amount[COUNTER_RESETS] = LOST_W'(event_resets[stream]);
-      amount[COUNTER_GENERATED] = LOST_W'(here && event_outcome.generated);
-      for (int index = 0; index < NUM_COUNTERS; index++) begin
-        clear[index] = stream_write && access_decode.stream == STREAM_W'(stream) &&
-            4'(access_decode.word) == 4'(WORD_PASSED) + 4'(index);
-      end
+  // Counter reads
+  // The setup cycle of a RAM counter read takes the RAM read of the select stage, whose slot then
+  // grants nothing.
+  logic setup_ram_counter;
+
+  assign setup_ram_counter = setup_decode.group == GROUP_STREAM &&
+      setup_decode.word >= WORD_PASSED && setup_decode.word != WORD_RESETS;
+  assign regs_slot_taken = apb_setup && !pwrite && setup_ram_counter;
+  assign counter_word_read = regs_slot_taken || decision_counter_read;
+  assign counter_read_stream = regs_slot_taken ? setup_decode.stream : decision_counter_stream;
+
+  // Last write, for the reads that missed it
+  logic last_write_q;
+  logic [STREAM_W-1:0] last_write_stream_q;
+  counter_word_t last_write_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write_q <= 1'b0;
+    end else begin
+      last_write_q <= counter_write;
     end
+  end
 
-    for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
-      mlw_frer_counter #(
-          .WIDTH   (STATISTIC_W),
-          .AMOUNT_W(LOST_W)
-      ) u_counter (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .clear (clear[index]),
-          .amount(amount[index]),
-          .count (counter[stream][index])
+  always_ff @(posedge clk) begin
+    if (counter_write) begin
+      last_write_stream_q <= counter_write_stream;
+      last_write_word_q   <= counter_write_word;
+    end
+  end
+
+  // Counter word stage
+  // The word read for decision d arrives in d and has missed the writes at the ends of d - 1 and d.
+  logic word_read_q;
+  logic [STREAM_W-1:0] word_stream_q;
+  counter_word_t counter_word_q;
+  counter_word_t word_forwarded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_read_q <= 1'b0;
+    end else begin
+      word_read_q <= decision_counter_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decision_counter_read) begin
+      word_stream_q <= decision_counter_stream;
+    end
+  end
+
+  always_comb begin
+    if (counter_write && counter_write_stream == word_stream_q) begin
+      word_forwarded = counter_write_word;
+    end else if (last_write_q && last_write_stream_q == word_stream_q) begin
+      word_forwarded = last_write_word_q;
+    end else begin
+      word_forwarded = ram_read_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_read_q) begin
+      counter_word_q <= word_forwarded;
+    end
+  end
+
+  // Event stage
+  logic counter_clear;
+  logic [RAM_COUNTERS-1:0] clear_field;
+  logic [NUM_STREAMS-1:0][RAM_COUNTERS-1:0] cleared_q;  // counter reads as zero
+  logic [RAM_COUNTERS-1:0][LOST_W-1:0] event_amount;
+  logic [RAM_COUNTERS-1:0] field_zero;
+
+  assign counter_clear = stream_write && access_decode.word >= WORD_PASSED &&
+      access_decode.word != WORD_RESETS;
+
+  always_comb begin
+    clear_field = '0;
+    clear_field[ram_field(access_decode.word)] = counter_clear;
+  end
+
+  always_comb begin
+    event_amount = '0;
+    event_amount[RAM_PASSED] = LOST_W'(event_outcome.passed);
+    event_amount[RAM_DISCARDED] = LOST_W'(event_outcome.discarded);
+    event_amount[RAM_OUT_OF_ORDER] = LOST_W'(event_outcome.out_of_order);
+    event_amount[RAM_ROGUE] = LOST_W'(event_outcome.rogue);
+    event_amount[RAM_LOST] = event_lost;
+    event_amount[RAM_TAGLESS] = LOST_W'(event_outcome.tagless);
+    event_amount[RAM_GENERATED] = LOST_W'(event_outcome.generated);
+  end
+
+  assign counter_write = event_valid;
+  assign counter_write_stream = event_stream;
+
+  always_comb begin
+    for (int field = 0; field < RAM_COUNTERS; field++) begin
+      field_zero[field] = cleared_q[event_stream][field] ||
+          (clear_field[field] && access_decode.stream == event_stream);
+      counter_write_word[field] = saturating_add(
+          field_zero[field] ? '0 : counter_word_q[field], event_amount[field]
       );
     end
   end
 
+  // A clear that meets the write of its own stream is already in the written word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= '1;
+    end else begin
+      if (counter_write) begin
+        cleared_q[counter_write_stream] <= '0;
+      end
+      if (counter_clear && !(counter_write && counter_write_stream == access_decode.stream)) begin
+        cleared_q[access_decode.stream] <= cleared_q[access_decode.stream] | clear_field;
+      end
+    end
+  end
+
+  // RESETS
+  logic [NUM_STREAMS-1:0][STATISTIC_W-1:0] resets_count;
+
+  for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
+    mlw_stat_counter #(
+        .WIDTH(STATISTIC_W)
+    ) u_resets (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (stream_write && access_decode.stream == STREAM_W'(stream) &&
+                access_decode.word == WORD_RESETS),
+        .amount(event_resets[stream]),
+        .count (resets_count[stream])
+    );
+  end
+
   // READ MUX
+  // A counter read takes its word in the first access cycle, which holds the RAM read of the setup
+  // cycle. Only the write at the end of the setup cycle can have been missed.
+  counter_word_t access_word;
+  logic [STATISTIC_W-1:0] access_counter;
   logic [APB_DATA_W-1:0] read_data;
   logic [APB_DATA_W-1:0] stream_read_data;
+
+  assign access_word = (last_write_q && last_write_stream_q == access_decode.stream) ?
+      last_write_word_q : ram_read_data;
+  assign access_counter = cleared_q[access_decode.stream][ram_field(access_decode.word)] ? '0 :
+      access_word[ram_field(access_decode.word)];
 
   always_comb begin
     case (access_decode.word)
@@ -208,9 +331,8 @@ module mlw_frer_regs
           stream_recovery[access_decode.stream].recovered
         };
       end
-      default: begin
-        stream_read_data = counter[access_decode.stream][3'(access_decode.word-WORD_PASSED)];
-      end
+      WORD_RESETS: stream_read_data = resets_count[access_decode.stream];
+      default: stream_read_data = access_counter;
     endcase
   end
 
@@ -224,22 +346,22 @@ module mlw_frer_regs
   end
 
   // ACCESS STAGE
-  // Read data and the error are registered in the first access cycle, PREADY rises in the second
-  // and a write lands at the edge that completes the transfer.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready <= 1'b0;
-      pslverr <= 1'b0;
-      write_pending <= 1'b0;
-      prdata <= '0;
-    end else begin
-      pready <= apb_wait;
-      pslverr <= apb_wait && access_error;
-      write_pending <= apb_wait && pwrite && !access_error;
-      if (apb_wait) begin
-        prdata <= (pwrite || access_error) ? '0 : read_data;
-      end
-    end
-  end
+  mlw_apb_access #(
+      .DATA_W(APB_DATA_W)
+  ) u_apb_access (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (running),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .access_setup    (apb_setup),
+      .access_error    (access_error),
+      .access_read_data(read_data),
+      .access_write    (write_pending)
+  );
 
 endmodule

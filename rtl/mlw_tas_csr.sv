@@ -115,11 +115,7 @@ module mlw_tas_csr
 
   // APB PHASES
   logic apb_setup;
-  logic apb_wait;
-  logic write_pending;
-
-  assign apb_setup = psel && !penable;
-  assign apb_wait  = psel && penable && !pready;
+  logic write_pending;  // second access cycle of a write that is not refused
 
   // ADDRESS DECODE
   decode_t setup_decode;
@@ -226,6 +222,7 @@ module mlw_tas_csr
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
     logic [STATISTICS-1:0] events;
+    logic [STATISTICS-1:0] clears;
 
     assign events = {
       transmit_csr_length_mismatch[class_index],
@@ -233,17 +230,23 @@ module mlw_tas_csr
       transmit_csr_frame[class_index]
     };
 
+    // A clear drops the event of its own cycle
+    always_comb begin
+      for (int kind = 0; kind < STATISTICS; kind++) begin
+        clears[kind] = write_pending && access_decode.group == GROUP_STATISTIC &&
+            access_class == CLASS_W'(class_index) && access_decode.kind == KIND_W'(kind);
+      end
+    end
+
     for (genvar kind = 0; kind < STATISTICS; kind++) begin : g_kind
       mlw_stat_counter #(
         .WIDTH(APB_DATA_W)
       ) u_counter (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear    (write_pending && access_decode.group == GROUP_STATISTIC &&
-                   access_class == CLASS_W'(class_index) &&
-                   access_decode.kind == KIND_W'(kind)),
-        .increment(events[kind]),
-        .count    (statistic[class_index][kind])
+        .clk   (clk),
+        .rst_n (rst_n),
+        .clear (clears[kind]),
+        .amount(events[kind] && !clears[kind]),
+        .count (statistic[class_index][kind])
       );
     end
   end
@@ -301,25 +304,23 @@ module mlw_tas_csr
   end
 
   // ACCESS STAGE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pready <= 1'b0;
-      pslverr <= 1'b0;
-      write_pending <= 1'b0;
-    end else begin
-      pready <= apb_wait;
-      pslverr <= apb_wait && access_error;
-      write_pending <= apb_wait && pwrite && !access_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prdata <= '0;
-    end else if (apb_wait) begin
-      prdata <= (pwrite || access_error) ? '0 : read_data;
-    end
-  end
+  mlw_apb_access #(
+      .DATA_W(APB_DATA_W)
+  ) u_apb_access (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (1'b1),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .access_setup    (apb_setup),
+      .access_error    (access_error),
+      .access_read_data(read_data),
+      .access_write    (write_pending)
+  );
 
   // CONFIGURATION WRITES
   logic global_write;

@@ -1,6 +1,7 @@
 dv/checkers/mlw_admission_checker.sv
 dv/checkers/mlw_cell_buffer_checker.sv
 dv/checkers/mlw_cell_buffer_properties.sv
+dv/checkers/mlw_apb_access_checker.sv
 dv/checkers/mlw_csr_checker.sv
 dv/checkers/mlw_egress_checker.sv
 dv/checkers/mlw_ingress_checker.sv
