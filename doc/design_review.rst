@@ -590,3 +590,56 @@ The reviewer also recomputed the budgets, and they hold:
        lattice below the base time, with the same remainder engine on the reversed difference, would
        remove it.
      - open
+
+Beat and counter RAMs of the replication engine
+-----------------------------------------------
+
+The move of the engine's beat buffers and counters behind the RAM wrappers changed its
+architecture. The cases below were worked through by the engine's designer while planning the
+change. No independent reviewer has read this part yet, so the rows are the designer's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 55
+     - Decisions of one stream in cycles d and d + 1 on two ports. The counter word of the second is
+       read before the first writes its word back, so one of the two PASSED or DISCARDED counts is
+       lost.
+     - data corruption (statistics)
+     - The counter word register takes the word written in the same cycle, or the last write one
+       cycle earlier, when the stream matches.
+     - Unit test frer_collisions (both bypasses counted and hit)
+   * - 56
+     - A counter read whose setup cycle falls on a select stage that reads the counter RAM for a
+       decision. The RAM has one read port, and decisions in every cycle could starve a read that
+       waits for a free cycle.
+     - hang
+     - The read takes the RAM port and the select stage grants nothing, so the cycle after the setup
+       cycle has no decision. The specification states the lost slot.
+     - Unit test frer_collisions (reads checked exactly under traffic)
+   * - 57
+     - A counter clear in the cycle in which the event stage writes the word of another stream. The
+       RAM has one write port, so the clear has no port.
+     - data corruption (statistics)
+     - A clear sets a flag that makes the counter read as zero and that the next event of the stream
+       applies. A clear of the stream being written is merged into that write.
+     - Unit test frer_collisions (merged and flagged clears counted and hit)
+   * - 58
+     - The counter RAM holds no defined value after reset, and no port clears it.
+     - data corruption (statistics)
+     - Reset sets every cleared flag, so every RAM counter reads as zero until its stream's first
+       event writes it.
+     - Unit tests frer_reset, frer_registers
+   * - 59
+     - The 32-beat flop buffers were sized without reference to the decision latency, at about
+       37,000 flops at V16.
+     - area
+     - The beat RAM holds NUM_PORTS + 8 beats, from the decision latency and the extra beat of an
+       insert. At 24 x 73 bits a port stays below the wrapper's flop limit.
+     - Unit test frer_backpressure (paced source never sees tready low)

@@ -4,7 +4,7 @@ module mlw_apb_access #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic enable,  // transfers are served only while high
+    input logic enable, // transfers are served only while high
 
     // BUS
     input logic psel,

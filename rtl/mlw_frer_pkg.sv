@@ -127,7 +127,7 @@ package mlw_frer_pkg;
   endfunction
 
   function automatic logic [STATISTIC_W-1:0] saturating_add(logic [STATISTIC_W-1:0] count,
-                                                           logic [LOST_W-1:0] amount);
+                                                            logic [LOST_W-1:0] amount);
     logic [STATISTIC_W:0] sum;
     sum = (STATISTIC_W + 1)'(count) + (STATISTIC_W + 1)'(amount);
     return sum[STATISTIC_W] ? '1 : sum[STATISTIC_W-1:0];

@@ -261,9 +261,8 @@ module mlw_frer_regs
     for (int field = 0; field < RAM_COUNTERS; field++) begin
       field_zero[field] = cleared_q[event_stream][field] ||
           (clear_field[field] && access_decode.stream == event_stream);
-      counter_write_word[field] = saturating_add(
-          field_zero[field] ? '0 : counter_word_q[field], event_amount[field]
-      );
+      counter_write_word[field] =
+          saturating_add(field_zero[field] ? '0 : counter_word_q[field], event_amount[field]);
     end
   end
 
@@ -288,12 +287,12 @@ module mlw_frer_regs
     mlw_stat_counter #(
         .WIDTH(STATISTIC_W)
     ) u_resets (
-        .clk   (clk),
-        .rst_n (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .clear (stream_write && access_decode.stream == STREAM_W'(stream) &&
                 access_decode.word == WORD_RESETS),
         .amount(event_resets[stream]),
-        .count (resets_count[stream])
+        .count(resets_count[stream])
     );
   end
 
@@ -307,8 +306,11 @@ module mlw_frer_regs
 
   assign access_word = (last_write_q && last_write_stream_q == access_decode.stream) ?
       last_write_word_q : ram_read_data;
-  assign access_counter = cleared_q[access_decode.stream][ram_field(access_decode.word)] ? '0 :
-      access_word[ram_field(access_decode.word)];
+  assign access_counter = cleared_q[access_decode.stream][ram_field(
+      access_decode.word
+  )] ? '0 : access_word[ram_field(
+      access_decode.word
+  )];
 
   always_comb begin
     case (access_decode.word)

@@ -20,6 +20,8 @@ module mlw_sram_2p #(
   localparam int unsigned MACRO_ADDR_W = 10;
   localparam int unsigned WIDE_SLICE_W = 32;
   localparam int unsigned NARROW_SLICE_W = 16;
+  localparam int unsigned SHALLOW_DEPTH = 64;
+  localparam int unsigned SHALLOW_ADDR_W = 6;
 
   if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flops
 
@@ -36,6 +38,47 @@ module mlw_sram_2p #(
         read_data <= storage[read_address];
       end
     end
+
+  end else if (DEPTH <= SHALLOW_DEPTH) begin : g_shallow
+
+    // A shallow array takes the 64-word macros, which are far smaller than the 1,024-word ones
+    localparam int unsigned SLICES = (WIDTH + WIDE_SLICE_W - 1) / WIDE_SLICE_W;
+    localparam int unsigned PADDED_W = SLICES * WIDE_SLICE_W;
+
+    logic [PADDED_W-1:0] padded_write_data;
+    logic [PADDED_W-1:0] padded_read_data;
+    logic [SHALLOW_ADDR_W-1:0] shallow_read_address;
+    logic [SHALLOW_ADDR_W-1:0] shallow_write_address;
+
+    assign padded_write_data = PADDED_W'(write_data);
+    assign shallow_read_address = SHALLOW_ADDR_W'(read_address);
+    assign shallow_write_address = SHALLOW_ADDR_W'(write_address);
+
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      localparam int unsigned LSB = slice * WIDE_SLICE_W;
+      logic [WIDE_SLICE_W-1:0] unused_a_data;
+
+      RM_IHPSG13_2P_64x32_c2 u_macro (
+          .A_CLK (clk),
+          .A_MEN (write_enable),
+          .A_WEN (1'b1),
+          .A_REN (1'b0),
+          .A_ADDR(shallow_write_address),
+          .A_DIN (padded_write_data[LSB+:WIDE_SLICE_W]),
+          .A_DLY (1'b1),
+          .A_DOUT(unused_a_data),
+          .B_CLK (clk),
+          .B_MEN (read_enable),
+          .B_WEN (1'b0),
+          .B_REN (1'b1),
+          .B_ADDR(shallow_read_address),
+          .B_DIN ('0),
+          .B_DLY (1'b1),
+          .B_DOUT(padded_read_data[LSB+:WIDE_SLICE_W])
+      );
+    end
+
+    assign read_data = padded_read_data[WIDTH-1:0];
 
   end else begin : g_macros
 

@@ -7,7 +7,7 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-COVER_CHECKER = "dv/checkers/mlw_tm_cover.sv"
+COVER_CHECKERS = ["dv/checkers/mlw_tm_cover.sv", "dv/checkers/mlw_apb_access_checker.sv"]
 FIELD = "\x01"
 VALUE = "\x02"
 
@@ -97,8 +97,8 @@ def summarize(data, annotated):
     return summary
 
 
-def cover_labels():
-    text = (ROOT / COVER_CHECKER).read_text()
+def cover_labels(checker):
+    text = (ROOT / checker).read_text()
     return re.findall(r"^\s*(\w+)\s*:\s*\n?\s*cover property", text, re.MULTILINE)
 
 
@@ -174,12 +174,15 @@ def main():
     user = collections.Counter()
     for key, count in merged.items():
         fields = fields_of(key)
-        if fields.get("t") == "user" and fields.get("f") == COVER_CHECKER:
+        if fields.get("t") == "user" and fields.get("f") in COVER_CHECKERS:
             user[fields.get("o")] += count
-    labels = cover_labels() if (ROOT / COVER_CHECKER).exists() else []
-    if not labels:
-        print(f"FAIL    cover (no cover points found in {COVER_CHECKER})")
-        failed += 1
+    labels = []
+    for checker in COVER_CHECKERS:
+        found = cover_labels(checker) if (ROOT / checker).exists() else []
+        if not found:
+            print(f"FAIL    cover (no cover points found in {checker})")
+            failed += 1
+        labels += found
     with open(out_dir / "cover_points.txt", "w") as table:
         for label in labels:
             tests = sorted(set(hits_by_test.get(label, [])))

@@ -24,6 +24,13 @@ first access  PENABLE high, PREADY low          the read mux picks the value, an
 second access PREADY high                       a write takes effect at the closing edge
 ============= ================================= ==============================================
 
+The access stage is ``mlw_apb_access``, which the replication engine and the scheduled-traffic
+egress use as well. It holds PREADY, PSLVERR, the write strobe of the second access cycle and the
+read data register, and the block around it keeps only its decode and its read mux. The stage's
+enable is tied high here. The engine ties it to its ``running`` flop, so no transfer is served
+while the engine is in reset. Its assertions and cover points are in the bound checker
+``mlw_apb_access_checker``.
+
 PREADY is set by ``psel & penable & ~pready``, so it is high for exactly one cycle, and it is reset
 low. A transfer whose setup cycle is the first cycle after reset is served like any other, because
 nothing in the path waits for an initialisation. The decode is held from the setup cycle, so the
@@ -85,6 +92,10 @@ A clear and an event meet as follows. The clear lands at the edge that completes
 increment that the same edge would apply belongs to the event of the cycle before, which the clear
 rightly removes. The event of the clear's own cycle is still in the event stage and lands one edge
 later, on the cleared counter. A WATERMARK write loads the current ``queue_length`` at that edge.
+
+``mlw_stat_counter`` adds an amount and keeps the amount of its clear's cycle, because the
+replication engine counts that way. The per-port counters here pass the registered event as the
+amount only when no clear lands in the same cycle, which keeps the rule above.
 
 Reset values
 ------------

@@ -24,13 +24,15 @@ Sizing and storage
 ------------------
 
 The wrappers keep an array of 4,096 bits or less in flops and put a larger one on macros. We sized
-each array first and then let the wrapper decide.
+each array first and then let the wrapper decide. The two-port wrapper puts an array of at most 64
+words on the 64 x 32 two-port macros (``RM_IHPSG13_2P_64x32_c2``), each about a fifth of the
+area of a 1,024 x 32 one, so the counter RAM takes seven small macros rather than seven large ones.
 
 ==================== ============================== ============ ======================================
 array                size at V16                    bits         where
 ==================== ============================== ============ ======================================
 beat buffer          24 beats x 73 bits, per port   1,752        ``mlw_sram_2p`` per port, flops
-counters             32 streams x 7 x 32 bits       7,168        ``mlw_sram_2p``, macros
+counters             32 streams x 7 x 32 bits       7,168        ``mlw_sram_2p``, seven 64 x 32 macros
 RESETS counters      32 x 32 bits                   1,024        flops (``mlw_stat_counter``)
 cleared flags        32 x 7                         224          flops
 stream control       32 x 26 bits                   832          flops

@@ -80,6 +80,30 @@ module mlw_frer_checker
     $error("verdict not one cycle after its grant");
   end
 
+  // COUNTER RAM
+  // A counter read takes the select stage's RAM read and its slot, and the RAM is written only by
+  // the event stage.
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_regs.regs_slot_taken |-> !u_regs.decision_counter_read && decision_port_grant == '0)
+  else begin
+    failures++;
+    $error("a counter read and a decision share the RAM read port");
+  end
+
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_regs.counter_write == event_valid)
+  else begin
+    failures++;
+    $error("counter RAM write without an event, or an event without its write");
+  end
+
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_regs.counter_write |-> !$isunknown(u_regs.counter_write_word))
+  else begin
+    failures++;
+    $error("counter RAM written with an undefined word");
+  end
+
   // An event carries exactly one recovery outcome or none
   assert property (@(posedge clk) disable iff (checks_off) event_valid |-> $onehot0(
       {
@@ -163,6 +187,20 @@ module mlw_frer_checker
     else begin
       failures++;
       $error("port %0d pops an empty buffer", port);
+    end
+
+    assert property (@(posedge clk) disable iff (checks_off)
+                     g_port[port].u_port.ram_count_q <= NUM_PORTS + BEAT_RAM_MARGIN)
+    else begin
+      failures++;
+      $error("port %0d holds more beats than its RAM", port);
+    end
+
+    assert property (@(posedge clk) disable iff (checks_off)
+                     g_port[port].u_port.beat_read |=> g_port[port].u_port.head_valid_q)
+    else begin
+      failures++;
+      $error("port %0d read a beat that did not reach the head", port);
     end
 
     assert property (@(posedge clk) disable iff (checks_off)

@@ -7,6 +7,7 @@ module mlw_frer_tb;
   localparam int unsigned STREAM_W = 2;
   localparam int unsigned TUSER_W = USER_W + 1 + STREAM_W;
   localparam int unsigned TICK_CYCLES = 1024;
+  localparam int unsigned STALL_BOUND = 2;  // cycles after the input tlast
 
   localparam int unsigned PASSED = 0;
   localparam int unsigned DISCARDED = 1;
@@ -29,7 +30,8 @@ module mlw_frer_tb;
     bit [TUSER_W-1:0] user;
     int port;
     longint header_cycle;
-    longint decision_cycle;
+    longint decision_cycle;  // earliest decision cycle
+    longint last_cycle = -1;  // input tlast taken
     bit decided;
     edit_e edit;
     bit [15:0] sequence_number;
@@ -340,6 +342,27 @@ module mlw_frer_tb;
     endcase
   endfunction
 
+  // Counter addresses, and the value a read of one must return
+  bit slot_taken;
+  longint unsigned read_expected;
+
+  function automatic int counter_stream(bit [15:0] address);
+    return (int'(address) - 'h100) / 'h40;
+  endfunction
+
+  function automatic int counter_index(bit [15:0] address);
+    return (int'(address) % 'h40) / 4 - 3;
+  endfunction
+
+  function automatic bit counter_address(bit [15:0] address);
+    return address >= 16'h0100 && counter_stream(address) < NUM_STREAMS &&
+        counter_index(address) inside {[0 : 7]};
+  endfunction
+
+  function automatic bit ram_counter_address(bit [15:0] address);
+    return counter_address(address) && counter_index(address) != RESETS;
+  endfunction
+
   // CYCLE BY CYCLE CHECK
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -388,24 +411,30 @@ module mlw_frer_tb;
               arriving[port].bytes.push_back(s_axis_tdata[port][8*lane+:8]);
           end
           if (beat == 2 || (beat < 2 && s_axis_tlast[port])) begin
-            longint decision;
-            decision = cycle + 2;
-            if (decision <= last_decision[port]) decision = last_decision[port] + 1;
-            while (decision % NUM_PORTS != port) decision++;
             arriving[port].header_cycle = cycle;
-            arriving[port].decision_cycle = decision;
-            last_decision[port] = decision;
+            arriving[port].decision_cycle = cycle + 2;
             undecided[port].push_back(arriving[port]);
           end
-          if (s_axis_tlast[port]) arriving[port] = null;
+          if (s_axis_tlast[port]) begin
+            arriving[port].last_cycle = cycle;
+            arriving[port] = null;
+          end
         end
       end
 
       // Decisions of this cycle
+      // The cycle after the setup cycle of a RAM counter read has no decision.
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (undecided[port].size() != 0 && undecided[port][0].decision_cycle == cycle) begin
+        if (undecided[port].size() != 0 && undecided[port][0].decision_cycle <= cycle &&
+            cycle % NUM_PORTS == port && !slot_taken) begin
+          last_decision[port] = cycle;
           decide(undecided[port].pop_front());
         end
+      end
+      slot_taken = psel && !penable && !pwrite && ram_counter_address(paddr);
+      if (psel && !penable && !pwrite && counter_address(paddr)) begin
+        read_expected = model_counter[counter_stream(paddr)][counter_index(paddr)] -
+            events_now[counter_stream(paddr)][counter_index(paddr)];
       end
 
       apb_write_now = psel && penable && pready && pwrite && !pslverr;
@@ -439,6 +468,7 @@ module mlw_frer_tb;
 
       // Output beats
       for (int port = 0; port < NUM_PORTS; port++) begin
+        check_stall(port);
         if (m_axis_tvalid[port] && m_axis_tready[port]) begin
           if (leaving[port].size() == 0) leaving_user[port] = m_axis_tuser[port];
           else if (m_axis_tuser[port] != leaving_user[port])
@@ -457,6 +487,34 @@ module mlw_frer_tb;
       cycle++;
     end
   end
+
+  // A frame that has started leaving keeps tvalid high from two cycles after its input tlast, but
+  // for one cycle of a strip
+  bit strip_gap_used[NUM_PORTS];
+  int stall_checks = 0;
+
+  task automatic check_stall(int port);
+    frame_c frame = null;
+    if (leaving[port].size() == 0) begin
+      strip_gap_used[port] = 1'b0;
+      return;
+    end
+    if (m_axis_tvalid[port]) return;
+    foreach (expected[port][index]) begin
+      if (!(expected[port][index].decided && expected[port][index].edit == EDIT_DROP)) begin
+        frame = expected[port][index];
+        break;
+      end
+    end
+    if (frame == null || frame.last_cycle < 0 || cycle <= frame.last_cycle + STALL_BOUND) return;
+    stall_checks++;
+    if (frame.edit == EDIT_STRIP && !strip_gap_used[port]) begin
+      strip_gap_used[port] = 1'b1;
+      return;
+    end
+    fail($sformatf("port %0d tvalid low %0d cycles after the input tlast of its frame", port,
+                   cycle - frame.last_cycle));
+  endtask
 
   task automatic check_frame(int port);
     frame_c frame;
@@ -1049,6 +1107,168 @@ module mlw_frer_tb;
     $display("%0d writes met a decision of their stream", writes_meeting_decisions);
   endtask
 
+  // COLLISIONS
+  // Each collision of the counter read-modify-write and of the stream state is counted where it
+  // happens in the block, and the test fails on one that was never hit.
+  typedef enum int {
+    HIT_ADJACENT,
+    HIT_SECOND_NEXT,
+    HIT_CLEAR_MERGED,
+    HIT_CLEAR_FLAGGED,
+    HIT_READ_TAKES_SLOT,
+    HIT_READ_MEETS_WRITE,
+    HIT_CONTROL_MEETS_DECISION,
+    HIT_GEN_SEQ_MEETS_DECISION,
+    HIT_CONTROL_MEETS_TICK,
+    HIT_RESETS_MEET_CLEAR,
+    HITS
+  } hit_e;
+
+  int hits[HITS];
+  int counter_reads_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cycle >= 0) begin
+      if (u_dut.u_regs.word_read_q && u_dut.u_regs.counter_write &&
+          u_dut.u_regs.counter_write_stream == u_dut.u_regs.word_stream_q) begin
+        hits[HIT_ADJACENT]++;
+      end else if (u_dut.u_regs.word_read_q && u_dut.u_regs.last_write_q &&
+                   u_dut.u_regs.last_write_stream_q == u_dut.u_regs.word_stream_q) begin
+        hits[HIT_SECOND_NEXT]++;
+      end
+      if (u_dut.u_regs.counter_clear) begin
+        if (u_dut.u_regs.counter_write &&
+            u_dut.u_regs.counter_write_stream == u_dut.u_regs.access_decode.stream) begin
+          hits[HIT_CLEAR_MERGED]++;
+        end else begin
+          hits[HIT_CLEAR_FLAGGED]++;
+        end
+      end
+      if (u_dut.u_regs.regs_slot_taken &&
+          u_dut.u_decision.port_decision_request[u_dut.u_decision.select_port_q]) begin
+        hits[HIT_READ_TAKES_SLOT]++;
+      end
+      if (psel && penable && !pready && !pwrite && ram_counter_address(paddr) &&
+          u_dut.u_regs.last_write_q &&
+          u_dut.u_regs.last_write_stream_q == u_dut.u_regs.access_decode.stream) begin
+        hits[HIT_READ_MEETS_WRITE]++;
+      end
+      if (u_dut.u_decision.decide_valid_q &&
+          u_dut.u_decision.decide_stream_q == u_dut.u_regs.regs_write_stream) begin
+        if (u_dut.u_regs.regs_control_write) hits[HIT_CONTROL_MEETS_DECISION]++;
+        if (u_dut.u_regs.regs_gen_seq_write) hits[HIT_GEN_SEQ_MEETS_DECISION]++;
+      end
+      if (u_dut.u_regs.regs_control_write && u_dut.u_decision.tick) begin
+        hits[HIT_CONTROL_MEETS_TICK]++;
+      end
+      if (u_dut.u_regs.event_resets != '0 && u_dut.u_regs.stream_write &&
+          u_dut.u_regs.access_decode.word == 4'd9 &&
+          u_dut.u_regs.event_resets[u_dut.u_regs.access_decode.stream]) begin
+        hits[HIT_RESETS_MEET_CLEAR]++;
+      end
+    end
+  end
+
+  // A counter read under traffic, against the counter as it stood in its first access cycle
+  task automatic read_counter_checked(int stream, int index);
+    bit [15:0] address = 16'h010C + 16'(16'h40 * stream) + 16'(4 * index);
+    bit [31:0] value;
+    read_register(address, value);
+    counter_reads_checked++;
+    if (value != 32'(read_expected)) begin
+      fail($sformatf("counter %0d of stream %0d read %0d under traffic, expected %0d", index, stream,
+                     value, read_expected));
+    end
+  endtask
+
+  // Start a write so that it completes at the end of the given cycle
+  task automatic write_completing(longint completion, bit [15:0] address, bit [31:0] data);
+    while (cycle < completion - 3) @(negedge clk);
+    write_register(address, data);
+  endtask
+
+  task automatic test_collisions();
+    int seq[NUM_STREAMS];
+    longint tick_cycle;
+
+    configure(0, 2, 1'b0, 8);
+    configure(1, 1);
+    configure(2, 3, 1'b1);
+    configure(3, 2, 1'b0, 32, 0, 1'b1);
+    foreach (seq[stream]) seq[stream] = 100 * stream;
+
+    // Short frames on both ports, many of them copies of one number, while counters are read,
+    // cleared and written
+    fork
+      begin
+        for (int round = 0; round < 400; round++) begin
+          int stream = $urandom_range(NUM_STREAMS - 1);
+          int length = $urandom_range(18, 30);
+          if ($urandom_range(3) != 0) seq[stream]++;
+          else seq[stream] += $urandom_range(2, 9) * ($urandom_range(1) ? 1 : -1);
+          send(0, length, stream, seq[stream]);
+          if ($urandom_range(2) != 0) send(1, length + $urandom_range(4), stream, seq[stream]);
+          if ($urandom_range(4) == 0) send(1, 20, stream, seq[stream] - 1, $urandom_range(5) != 0);
+          while (to_send[0].size() > 3 || to_send[1].size() > 3) @(negedge clk);
+        end
+      end
+      begin
+        for (int access = 0; access < 500; access++) begin
+          int stream = $urandom_range(NUM_STREAMS - 1);
+          int pick = $urandom_range(19);
+          if (pick < 11) begin
+            read_counter_checked(stream, $urandom_range(7));
+          end else if (pick < 17) begin
+            write_register(16'h010C + 16'(16'h40 * stream) + 16'(4 * $urandom_range(7)), $urandom);
+          end else if (pick < 18) begin
+            write_register(16'h0104 + 16'(16'h40 * stream), $urandom);
+          end else begin
+            write_register(16'h0100 + 16'(16'h40 * stream), {
+                           16'd0, 2'b00, 6'($urandom_range(2, 32)), 4'd0, 1'($urandom),
+                           model_match[stream], 2'(model_function[stream])});
+          end
+          repeat ($urandom_range(3)) @(negedge clk);
+        end
+      end
+    join
+    drain();
+    check_registers("after the random collisions");
+
+    // Timeout ticks: stream 0 times out after one tick, and the tick meets a STREAM_CONTROL write
+    // that keeps the state, then a clear of RESETS one cycle later, when the reset is counted.
+    for (int round = 0; round < 2; round++) begin
+      configure(0, 2, 1'b0, 8, 1);
+      seq[0] += 3;
+      send(0, 24, 0, seq[0]);
+      drain(20);
+      tick_cycle = (cycle / TICK_CYCLES) * TICK_CYCLES + TICK_CYCLES - 1;
+      if (tick_cycle < cycle + 10) begin
+        repeat (20) @(negedge clk);
+        seq[0] += 1;
+        send(0, 24, 0, seq[0]);
+        drain(20);
+        tick_cycle += TICK_CYCLES;
+      end
+      if (round == 0) begin
+        write_completing(tick_cycle, 16'h0100, {16'd1, 2'b00, 6'd8, 4'd0, 1'b0, 1'b0, 2'd2});
+      end else begin
+        write_completing(tick_cycle + 1, 16'h0124, 32'd0);
+      end
+      drain(20);
+    end
+    seq[0] += 3;
+    send(0, 24, 0, seq[0]);
+    drain();
+    check_registers("after the timeout collisions");
+
+    for (int hit = 0; hit < HITS; hit++) begin
+      $display("collision %s hit %0d times", hit_e'(hit), hits[hit]);
+      if (hits[hit] == 0) fail($sformatf("collision %s never hit", hit_e'(hit)));
+    end
+    $display("%0d counter reads checked under traffic, %0d stall checks", counter_reads_checked,
+             stall_checks);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "frer_lanes";
@@ -1073,6 +1293,7 @@ module mlw_frer_tb;
       "frer_reset": test_reset();
       "frer_backpressure": test_backpressure();
       "frer_registers": test_registers();
+      "frer_collisions": test_collisions();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
@@ -1087,6 +1308,9 @@ module mlw_frer_tb;
       end
     end
     if (u_dut.u_frer_checker.failures != 0) fail("checker assertions failed");
+    if (u_dut.u_regs.u_apb_access.u_apb_access_checker.failures != 0) begin
+      fail("APB access stage assertions failed");
+    end
     $display("%0d cycles, frames checked %0d and %0d, frames dropped %0d, longest tready low %0d",
              cycle, frames_out[0], frames_out[1], frames_dropped, tready_low_longest);
     if (failures == 0) $display("RESULT %s PASS", test_name);
