@@ -1007,8 +1007,9 @@ low inside it only while its next input beat has not arrived, and for the one cy
 stripped frame moves the beat that holds byte R. Let T be the cycle in which the frame's last
 input beat was taken. Once the frame has started to leave, m_axis_tvalid is high in every cycle
 from T + 3 until its tlast beat is taken, except for that one cycle of a stripped frame, so an
-output frame stalls for at most two cycles after its input tlast. A frame decided after T starts
-no later than two cycles after its decision.
+output frame stalls for at most two cycles after its input tlast. A frame that has not started by
+its decision cycle d has its first beat valid in cycle d + 2 when the frames ahead of it on the port
+have left by cycle d.
 
 APB
 ---
