@@ -906,13 +906,22 @@ delta > 0                                passes    LOST += lost count, history s
 The lost count of a frame with delta > 0 is the number of zero bits among history bits L - delta
 to L - 1 before the shift, which are the bits shifted out. This is the count of IEEE 802.1CB's
 vector recovery algorithm (frerCpsSeqRcvyLostPackets), which adds one for every zero bit that
-leaves the history. A recovery reset clears the history, so the positions older than the first
-frame after it hold zeros that stand for no real sequence number, and they count as lost when they
-leave. LOST therefore reads up to L - 1 more than the numbers really missing after each recovery
-reset (a reset by timeout, a restart by a STREAM_CONTROL write, or block reset). We keep the
-standard's count so that LOST agrees with the managed object that other bridges report. For
-example, with L = 4 after a reset, seq 10 then 12 gives LOST 2 (bits 2 and 3 were zero), and a
-further 13 gives LOST 1 (bit 3 held nothing), although only 11 is missing.
+leaves the history. A number is therefore counted when its position leaves the history with a zero
+bit, which means that it did not pass since the last recovery reset (a reset by timeout, a restart
+by a STREAM_CONTROL write, or block reset) and that its position was not added by a longer
+history length. A recovery reset clears the history, so after it LOST also counts numbers that
+are not missing:
+
+* the positions older than the first frame after the reset, up to L - 1 of them, which hold zeros
+  that stand for no real sequence number,
+* every number newer than that first frame that passed before the reset and does not arrive again,
+  which happens when the first frame after the reset is a late copy.
+
+We keep the standard's count so that LOST agrees with the managed object that other bridges
+report. For example, with L = 4 after a reset, seq 10 then 12 gives LOST 2 (bits 2 and 3 were
+zero), and a further 13 gives LOST 1 (bit 3 held nothing), although only 11 is missing. With
+L = 3, seq 1, 0 and 3 passed, a timeout reset, then seq 2, 4 and 6 give LOST 2 and then 1, although
+every number from 0 to 4 passed once.
 
 Match recovery (algorithm 1) keeps no history:
 

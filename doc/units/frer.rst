@@ -55,8 +55,8 @@ beat per cycle behind an empty buffer, with beat 2 taken in cycle t:
   cycle.
 
 That is NUM_PORTS + 5 beats taken before the first pop (21 at V16). We add one beat for the extra
-beat of an insert, which costs the output a cycle, and two of margin, so BUFFER_BEATS is
-NUM_PORTS + 8 (24 at V16, 10 in the small build). Once a frame has started, input and output both
+beat of an insert, which costs the output a cycle, and two of margin, so the RAM depth
+(``BEAT_RAM_DEPTH``) is NUM_PORTS + 8 (24 at V16, 10 in the small build). Once a frame has started, input and output both
 move one beat a cycle and the level does not grow. Frames shorter than NUM_PORTS beats that arrive
 back to back at one beat a cycle outrun the decision slots whatever the depth, and for them
 s_axis_tready drops as the specification allows.
@@ -66,7 +66,7 @@ the head is empty or popped in the same cycle, so the packer can pop one beat ev
 taken in cycle x is written at the end of x, read in x + 1 and can be popped in x + 2. Its output
 beat is valid from x + 3, one cycle later than with the flop FIFO used before, and that latency
 gives the stall bound of the specification (two cycles after the input tlast). The RAM holds
-BUFFER_BEATS beats and the head one more. s_axis_tready is low while the RAM is full.
+``BEAT_RAM_DEPTH`` beats and the head one more. s_axis_tready is low while the RAM is full.
 
 Counters
 ~~~~~~~~
