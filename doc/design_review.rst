@@ -475,7 +475,9 @@ The reviewer also recomputed the budgets, and they hold:
        bits older than its first frame leave the history as zeros.
      - minor
      - None. The rule follows the shift of the sequence history in IEEE 802.1CB, and the
-       specification states that LOST can read up to L - 1 too high after each recovery reset.
+       specification states which numbers LOST counts after a recovery reset. Up to L - 1 are
+       positions older than the first frame, and a late first frame adds the newer numbers that
+       passed before the reset.
      - Unit test frer_vector (the example of L = 4)
    * - 41
      - The timeout of a stream whose timer was loaded with 0 is set to 5 by a write that keeps the
