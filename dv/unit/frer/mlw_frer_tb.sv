@@ -491,7 +491,7 @@ module mlw_frer_tb;
   // A frame that has started leaving keeps tvalid high from two cycles after its input tlast, but
   // for one cycle of a strip
   bit strip_gap_used[NUM_PORTS];
-  int stall_checks = 0;
+  int late_strip_gaps = 0;  // strip gaps after the bound, one allowed per frame
 
   task automatic check_stall(int port);
     frame_c frame = null;
@@ -507,9 +507,9 @@ module mlw_frer_tb;
       end
     end
     if (frame == null || frame.last_cycle < 0 || cycle <= frame.last_cycle + STALL_BOUND) return;
-    stall_checks++;
     if (frame.edit == EDIT_STRIP && !strip_gap_used[port]) begin
       strip_gap_used[port] = 1'b1;
+      late_strip_gaps++;
       return;
     end
     fail($sformatf("port %0d tvalid low %0d cycles after the input tlast of its frame", port,
@@ -1265,8 +1265,8 @@ module mlw_frer_tb;
       $display("collision %s hit %0d times", hit_e'(hit), hits[hit]);
       if (hits[hit] == 0) fail($sformatf("collision %s never hit", hit_e'(hit)));
     end
-    $display("%0d counter reads checked under traffic, %0d stall checks", counter_reads_checked,
-             stall_checks);
+    $display("%0d counter reads checked under traffic, %0d strip gaps after the stall bound",
+             counter_reads_checked, late_strip_gaps);
   endtask
 
   // MAIN
