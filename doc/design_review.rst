@@ -623,8 +623,11 @@ change. No independent reviewer has read this part yet, so the rows are the desi
        waits for a free cycle.
      - hang
      - The read takes the RAM port and the select stage grants nothing, so the cycle after the setup
-       cycle has no decision. The specification states the lost slot.
-     - Unit test frer_collisions (reads checked exactly under traffic)
+       cycle has no decision. The specification states the lost slot. Reads every NUM_PORTS cycles
+       would then take every slot of one port, so a port that lost its last slot is granted and
+       reads its counter word late, and the next slot is taken instead.
+     - Unit test frer_collisions (reads checked exactly under traffic, reads every NUM_PORTS
+       cycles)
    * - 57
      - A counter clear in the cycle in which the event stage writes the word of another stream. The
        RAM has one write port, so the clear has no port.

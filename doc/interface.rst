@@ -959,9 +959,13 @@ frames under pass, frames with stream_valid low and short frames, whose decision
 Decisions are made at most one per cycle, in slots. Cycles are numbered from 0, the first cycle
 after reset. Port p owns the decision cycles d with ``d mod NUM_PORTS == p``.
 
-A read of a counter other than RESETS (PASSED to TAGLESS and GENERATED) takes the decision slot of
-the cycle after its setup cycle. No frame is decided in that cycle, and the port that owns it
-waits for its next cycle. Reads of other registers, erroring reads and writes take no slot.
+A read of a counter other than RESETS (PASSED to TAGLESS and GENERATED) with its setup cycle S
+takes the decision slot of cycle S + 1. No frame is decided in that cycle, and the port that owns it
+waits for its next cycle. A port loses a slot when a read takes it while the port has a frame ready
+(ready means that the frame's own rule below would decide it in that cycle). When the port that owns
+S + 1 has a frame ready and lost its previous slot, the read takes the slot of S + 2 instead, and
+the port decides in S + 1. A port therefore never loses two slots in a row. Reads of other
+registers, erroring reads and writes take no slot.
 
 Let t be the cycle in which the frame's beat 2 (bytes 16 to 23, which hold byte R + 5 with or
 without a VLAN tag) was taken, or its last beat if the frame is shorter than 17 bytes. The frame
@@ -1006,7 +1010,8 @@ beat 2 behind a VLAN tag) without an output beat.
 Each port has a buffer of NUM_PORTS + 9 beats (25 at V16, 11 in the small build) and a list of 4
 frames. s_axis_tready is low only while the buffer is full or, on a first beat, while the list
 holds 4 frames. The frame at the head of the buffer is decided within NUM_PORTS + 1 cycles of its
-beat 2, plus NUM_PORTS cycles for every counter read that takes its slot. With m_axis_tready high
+beat 2, plus NUM_PORTS cycles when a counter read takes its slot, and at most one slot of a port
+in a row is taken. With m_axis_tready high
 and frames of at least 60 bytes arriving at 1 Gb/s (on average one beat every 4.1 cycles, with the
 usual 20 bytes of preamble and gap), s_axis_tready stays high. One decision slot every NUM_PORTS cycles takes 4 M
 frames per second at 16 ports, which covers 1 Gb/s for frames of 12 bytes or more.

@@ -110,9 +110,11 @@ module mlw_frer
   outcome_t event_outcome;
   logic [LOST_W-1:0] event_lost;
   logic [NUM_STREAMS-1:0] event_resets;
-  logic regs_slot_taken;
+  logic regs_counter_read;
   logic decision_counter_read;
   logic [STREAM_W-1:0] decision_counter_stream;
+  logic decision_late_read;
+  logic [STREAM_W-1:0] decision_late_stream;
 
   mlw_frer_decision #(
       .NUM_PORTS  (NUM_PORTS),
@@ -133,9 +135,11 @@ module mlw_frer
       .regs_write_stream      (regs_write_stream),
       .regs_control_value     (regs_control_value),
       .regs_gen_seq_value     (regs_gen_seq_value),
-      .regs_slot_taken        (regs_slot_taken),
+      .regs_counter_read      (regs_counter_read),
       .decision_counter_read  (decision_counter_read),
       .decision_counter_stream(decision_counter_stream),
+      .decision_late_read     (decision_late_read),
+      .decision_late_stream   (decision_late_stream),
       .stream_control         (stream_control),
       .stream_gen_seq         (stream_gen_seq),
       .stream_recovery        (stream_recovery),
@@ -173,7 +177,9 @@ module mlw_frer
       .stream_recovery        (stream_recovery),
       .decision_counter_read  (decision_counter_read),
       .decision_counter_stream(decision_counter_stream),
-      .regs_slot_taken        (regs_slot_taken),
+      .decision_late_read     (decision_late_read),
+      .decision_late_stream   (decision_late_stream),
+      .regs_counter_read      (regs_counter_read),
       .event_valid            (event_valid),
       .event_stream           (event_stream),
       .event_outcome          (event_outcome),

@@ -28,9 +28,11 @@ module mlw_frer_decision
     input logic [SEQ_W-1:0] regs_gen_seq_value,
 
     // COUNTER READS
-    input logic regs_slot_taken,
+    input logic regs_counter_read,
     output logic decision_counter_read,
     output logic [STREAM_W-1:0] decision_counter_stream,
+    output logic decision_late_read,
+    output logic [STREAM_W-1:0] decision_late_stream,
 
     // STATE FOR READS
     output stream_control_t [NUM_STREAMS-1:0] stream_control,
@@ -74,9 +76,35 @@ module mlw_frer_decision
   logic [STREAM_W-1:0] decide_stream_q;
   header_t decide_header_q;
 
-  assign select_valid = running && port_decision_request[select_port_q] && !regs_slot_taken;
-  assign decision_counter_read = select_valid;
+  // A counter read takes the RAM read of the select stage, and the slot with it. When the slot's
+  // port lost its previous slot that way, the port is granted and reads its counter word late, in
+  // the decide stage, which takes the next slot instead. No port loses two slots in a row.
+  logic select_request;
+  logic read_deferred;
+  logic slot_taken;
+  logic late_read_q;
+  logic [NUM_PORTS-1:0] slot_lost_q;  // last slot taken while the port had a frame ready
+
+  assign select_request = running && port_decision_request[select_port_q];
+  assign read_deferred = regs_counter_read && select_request && slot_lost_q[select_port_q];
+  assign slot_taken = (regs_counter_read && !read_deferred) || late_read_q;
+  assign select_valid = select_request && !slot_taken;
+  assign decision_counter_read = select_valid && !read_deferred;
   assign decision_counter_stream = port_decision_stream[select_port_q];
+  assign decision_late_read = late_read_q;
+  assign decision_late_stream = decide_stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_read_q <= 1'b0;
+      slot_lost_q <= '0;
+    end else begin
+      late_read_q <= read_deferred;
+      if (running) begin
+        slot_lost_q[select_port_q] <= select_request && slot_taken;
+      end
+    end
+  end
 
   always_comb begin
     decision_port_grant = '0;

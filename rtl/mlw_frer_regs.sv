@@ -37,7 +37,9 @@ module mlw_frer_regs
     // COUNTER READS
     input logic decision_counter_read,
     input logic [STREAM_W-1:0] decision_counter_stream,
-    output logic regs_slot_taken,
+    input logic decision_late_read,
+    input logic [STREAM_W-1:0] decision_late_stream,
+    output logic regs_counter_read,
 
     // STATISTICS EVENTS
     input logic event_valid,
@@ -161,15 +163,24 @@ module mlw_frer_regs
   );
 
   // Counter reads
-  // The setup cycle of a RAM counter read takes the RAM read of the select stage, whose slot then
-  // grants nothing.
+  // A RAM counter read uses the RAM in its setup cycle, where the select stage or a late read of
+  // the decide stage would otherwise read. The decision pipeline keeps the three apart.
   logic setup_ram_counter;
 
   assign setup_ram_counter = setup_decode.group == GROUP_STREAM &&
       setup_decode.word >= WORD_PASSED && setup_decode.word != WORD_RESETS;
-  assign regs_slot_taken = apb_setup && !pwrite && setup_ram_counter;
-  assign counter_word_read = regs_slot_taken || decision_counter_read;
-  assign counter_read_stream = regs_slot_taken ? setup_decode.stream : decision_counter_stream;
+  assign regs_counter_read = apb_setup && !pwrite && setup_ram_counter;
+  assign counter_word_read = regs_counter_read || decision_counter_read || decision_late_read;
+
+  always_comb begin
+    if (regs_counter_read) begin
+      counter_read_stream = setup_decode.stream;
+    end else if (decision_late_read) begin
+      counter_read_stream = decision_late_stream;
+    end else begin
+      counter_read_stream = decision_counter_stream;
+    end
+  end
 
   // Last write, for the reads that missed it
   logic last_write_q;
@@ -194,6 +205,7 @@ module mlw_frer_regs
   // Counter word stage
   // The word read for decision d arrives in d and has missed the writes at the ends of d - 1 and d.
   logic word_read_q;
+  logic late_word_q;  // the event stage's word is read late and is on the RAM output
   logic [STREAM_W-1:0] word_stream_q;
   counter_word_t counter_word_q;
   counter_word_t word_forwarded;
@@ -201,8 +213,10 @@ module mlw_frer_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_read_q <= 1'b0;
+      late_word_q <= 1'b0;
     end else begin
       word_read_q <= decision_counter_read;
+      late_word_q <= decision_late_read;
     end
   end
 
@@ -254,6 +268,11 @@ module mlw_frer_regs
     event_amount[RAM_GENERATED] = LOST_W'(event_outcome.generated);
   end
 
+  // A late read was issued in the decide stage and has missed only the write at its end
+  counter_word_t event_word;
+
+  assign event_word = !late_word_q ? counter_word_q :
+      (last_write_q && last_write_stream_q == event_stream) ? last_write_word_q : ram_read_data;
   assign counter_write = event_valid;
   assign counter_write_stream = event_stream;
 
@@ -262,7 +281,7 @@ module mlw_frer_regs
       field_zero[field] = cleared_q[event_stream][field] ||
           (clear_field[field] && access_decode.stream == event_stream);
       counter_write_word[field] =
-          saturating_add(field_zero[field] ? '0 : counter_word_q[field], event_amount[field]);
+          saturating_add(field_zero[field] ? '0 : event_word[field], event_amount[field]);
     end
   end
 

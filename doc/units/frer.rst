@@ -149,6 +149,15 @@ served in its next slot. This is the only stall in the pipeline. We chose it ove
 the counter RAM for reads, which would double the macros, and over a variable wait on APB, which
 decisions in every cycle could starve.
 
+Reads at a period of NUM_PORTS cycles would take every slot of one port. A flag per port
+(``slot_lost_q``) records that its last slot was taken while it had a request. When a read meets
+a flagged port with a request, the port is granted anyway, and its decision reads its counter word
+late, in the decide stage (``late_read_q``). That read takes the RAM in cycle d, so the select stage
+in d grants nothing and the next port loses its slot instead. The next port cannot be flagged then,
+because two reads would have had to be set up within two cycles of each other, and an APB transfer
+takes three. A late word reaches the event stage on the RAM output, and only the write at the end
+of d can have been missed, which the last-write register gives.
+
 The lost count needs a population count over the bits that leave the history. The decide stage
 registers the history masked to those bits and the shift, and the event stage counts them.
 
@@ -198,6 +207,8 @@ stream                                           that edge kept
 counter clear meeting an event of another        cleared flag set, applied by the next event of
 stream                                           the cleared stream and by reads
 counter read setup meeting a select              the read takes the RAM port and the slot
+counter read setup meeting a flagged port        the port is granted and reads late in d, the
+                                                 next slot is taken
 counter read meeting a write of that stream      bypass from the last-write register
 STREAM_CONTROL or GEN_SEQ write meeting a        the same-cycle rules of the specification on
 decision                                         flops, decision reads the old state
@@ -222,7 +233,7 @@ event                                    cycle
 beat 2 (or an earlier last beat) taken   t
 header ready in the frame list           t + 1
 select stage for port p                  first cycle s >= t + 1 with s + 1 = p mod NUM_PORTS
-                                         that is not the setup cycle of a RAM counter read
+                                         whose slot no counter read takes
 decision, state written at its end       d = s + 1
 verdict in the frame list                d + 1, the packer can start
 first output beat valid                  d + 2 at the earliest
@@ -237,8 +248,9 @@ sits between the RAM output and the adders.
 Verification
 ------------
 
-The directed tests in the unit folder run on the small build (2 ports, 4 streams, USER_W 1) with
-the bound checker on. Expected frames and counters come from the specification's rules, computed in
+The directed tests in the unit folder run on 4 ports, 4 streams and USER_W 1 with the bound checker
+on. Four ports let a read every four cycles, the shortest APB transfer with an idle cycle, aim at
+one port's slots. Expected frames and counters come from the specification's rules, computed in
 the testbench, which orders decisions by the slot rule. The lost count there shifts one position at
 a time as the standard writes it, unlike the masked population count of the RTL.
 

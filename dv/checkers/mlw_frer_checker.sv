@@ -83,11 +83,28 @@ module mlw_frer_checker
   // COUNTER RAM
   // A counter read takes the select stage's RAM read and its slot, and the RAM is written only by
   // the event stage.
-  assert property (@(posedge clk) disable iff (checks_off)
-                   u_regs.regs_slot_taken |-> !u_regs.decision_counter_read && decision_port_grant == '0)
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {u_regs.regs_counter_read, u_regs.decision_counter_read, u_regs.decision_late_read}
+  ))
   else begin
     failures++;
-    $error("a counter read and a decision share the RAM read port");
+    $error("two reads of the counter RAM in one cycle");
+  end
+
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_decision.late_read_q |-> decision_port_grant == '0)
+  else begin
+    failures++;
+    $error("a grant in the cycle of a late counter read");
+  end
+
+  // No port loses two decision slots in a row
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_decision.select_request && u_decision.slot_lost_q[u_decision.select_port_q] |->
+                   u_decision.select_valid)
+  else begin
+    failures++;
+    $error("a port lost a second decision slot in a row");
   end
 
   assert property (@(posedge clk) disable iff (checks_off)

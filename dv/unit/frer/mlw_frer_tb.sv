@@ -1,7 +1,7 @@
 // Directed unit tests of the replication engine on the small build, checked against the specification's rules.
 module mlw_frer_tb;
 
-  localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_STREAMS = 4;
   localparam int unsigned USER_W = 1;
   localparam int unsigned STREAM_W = 2;
@@ -159,7 +159,10 @@ module mlw_frer_tb;
         events_before[stream][index] = 0;
       end
     end
+    read_setup_before = 1'b0;
+    deferred_before = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
+      slot_lost[port] = 1'b0;
       arriving[port] = null;
       expected[port].delete();
       undecided[port].delete();
@@ -343,7 +346,9 @@ module mlw_frer_tb;
   endfunction
 
   // Counter addresses, and the value a read of one must return
-  bit slot_taken;
+  bit read_setup_before;  // RAM counter read set up in the cycle before
+  bit deferred_before;  // that cycle's read took the slot after its own
+  bit slot_lost[NUM_PORTS];
   longint unsigned read_expected;
 
   function automatic int counter_stream(bit [15:0] address);
@@ -422,16 +427,26 @@ module mlw_frer_tb;
         end
       end
 
-      // Decisions of this cycle
-      // The cycle after the setup cycle of a RAM counter read has no decision.
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (undecided[port].size() != 0 && undecided[port][0].decision_cycle <= cycle &&
-            cycle % NUM_PORTS == port && !slot_taken) begin
-          last_decision[port] = cycle;
-          decide(undecided[port].pop_front());
+      // Decision of this cycle
+      // A RAM counter read set up in the cycle before takes this slot, unless its port lost its
+      // previous slot while it had a frame ready. Then the port decides and the next slot is taken.
+      begin
+        int owner;
+        bit ready;
+        bit deferred;
+        bit taken;
+        owner = int'(cycle % NUM_PORTS);
+        ready = undecided[owner].size() != 0 && undecided[owner][0].decision_cycle <= cycle;
+        deferred = read_setup_before && ready && slot_lost[owner];
+        taken = (read_setup_before && !deferred) || deferred_before;
+        if (ready && !taken) begin
+          last_decision[owner] = cycle;
+          decide(undecided[owner].pop_front());
         end
+        slot_lost[owner] = ready && taken;
+        deferred_before = deferred;
       end
-      slot_taken = psel && !penable && !pwrite && ram_counter_address(paddr);
+      read_setup_before = psel && !penable && !pwrite && ram_counter_address(paddr);
       if (psel && !penable && !pwrite && counter_address(paddr)) begin
         read_expected = model_counter[counter_stream(paddr)][counter_index(paddr)] -
             events_now[counter_stream(paddr)][counter_index(paddr)];
@@ -688,8 +703,10 @@ module mlw_frer_tb;
   task automatic drain(int quiet_cycles = 200);
     int idle = 0;
     while (idle < quiet_cycles) begin
+      int queued = 0;
       @(posedge clk);
-      if (to_send[0].size() + to_send[1].size() == 0 && m_axis_tvalid == '0) idle++;
+      for (int port = 0; port < NUM_PORTS; port++) queued += to_send[port].size();
+      if (queued == 0 && m_axis_tvalid == '0) idle++;
       else idle = 0;
     end
   endtask
@@ -922,7 +939,7 @@ module mlw_frer_tb;
       send(0, 64, 2, 40);
       while (cycle != tick_cycle - 5) @(negedge clk);
       #1;
-      send(1, 24, 2, 41);
+      send(int'(tick_cycle % NUM_PORTS), 24, 2, 41);
       while (cycle != tick_cycle - 3) @(negedge clk);
       #1;
       configure(2, 2, 1'b1, 32, 3);
@@ -1116,6 +1133,7 @@ module mlw_frer_tb;
     HIT_CLEAR_MERGED,
     HIT_CLEAR_FLAGGED,
     HIT_READ_TAKES_SLOT,
+    HIT_READ_DEFERRED,
     HIT_READ_MEETS_WRITE,
     HIT_CONTROL_MEETS_DECISION,
     HIT_GEN_SEQ_MEETS_DECISION,
@@ -1144,10 +1162,11 @@ module mlw_frer_tb;
           hits[HIT_CLEAR_FLAGGED]++;
         end
       end
-      if (u_dut.u_regs.regs_slot_taken &&
+      if (u_dut.u_regs.regs_counter_read &&
           u_dut.u_decision.port_decision_request[u_dut.u_decision.select_port_q]) begin
         hits[HIT_READ_TAKES_SLOT]++;
       end
+      if (u_dut.u_decision.read_deferred) hits[HIT_READ_DEFERRED]++;
       if (psel && penable && !pready && !pwrite && ram_counter_address(paddr) &&
           u_dut.u_regs.last_write_q &&
           u_dut.u_regs.last_write_stream_q == u_dut.u_regs.access_decode.stream) begin
@@ -1216,11 +1235,11 @@ module mlw_frer_tb;
         for (int access = 0; access < 500; access++) begin
           int stream = $urandom_range(NUM_STREAMS - 1);
           int pick = $urandom_range(19);
-          if (pick < 11) begin
+          if (pick < 10) begin
             read_counter_checked(stream, $urandom_range(7));
-          end else if (pick < 17) begin
+          end else if (pick < 15) begin
             write_register(16'h010C + 16'(16'h40 * stream) + 16'(4 * $urandom_range(7)), $urandom);
-          end else if (pick < 18) begin
+          end else if (pick < 17) begin
             write_register(16'h0104 + 16'(16'h40 * stream), $urandom);
           end else begin
             write_register(16'h0100 + 16'(16'h40 * stream), {
@@ -1233,6 +1252,26 @@ module mlw_frer_tb;
     join
     drain();
     check_registers("after the random collisions");
+
+    // Counter reads every NUM_PORTS cycles aim at one port's slots while every port sends, so
+    // the port would lose every slot without the deferral
+    fork
+      begin
+        for (int round = 0; round < 60; round++) begin
+          seq[0]++;
+          for (int port = 0; port < NUM_PORTS; port++) send(port, 40, 0, seq[0]);
+          while (to_send[0].size() > 2) @(negedge clk);
+        end
+      end
+      begin
+        for (int access = 0; access < 120; access++) begin
+          read_counter_checked(access % NUM_STREAMS, access % 8 == RESETS ? PASSED : access % 8);
+          repeat (NUM_PORTS - 4) @(negedge clk);
+        end
+      end
+    join
+    drain();
+    check_registers("after the periodic reads");
 
     // Timeout ticks: stream 0 times out after one tick, and the tick meets a STREAM_CONTROL write
     // that keeps the state, then a clear of RESETS one cycle later, when the reset is counted.
