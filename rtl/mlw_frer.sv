@@ -67,8 +67,9 @@ module mlw_frer
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     mlw_frer_port #(
-        .STREAM_W(STREAM_W),
-        .TUSER_W (TUSER_W)
+        .STREAM_W      (STREAM_W),
+        .TUSER_W       (TUSER_W),
+        .BEAT_RAM_DEPTH(NUM_PORTS + BEAT_RAM_MARGIN)
     ) u_port (
         .clk                   (clk),
         .rst_n                 (rst_sync_n),
@@ -109,34 +110,44 @@ module mlw_frer
   outcome_t event_outcome;
   logic [LOST_W-1:0] event_lost;
   logic [NUM_STREAMS-1:0] event_resets;
+  logic regs_counter_read;
+  logic decision_counter_read;
+  logic [STREAM_W-1:0] decision_counter_stream;
+  logic decision_late_read;
+  logic [STREAM_W-1:0] decision_late_stream;
 
   mlw_frer_decision #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_STREAMS(NUM_STREAMS)
   ) u_decision (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .running               (running),
-      .port_decision_request (port_decision_request),
-      .port_decision_header  (port_decision_header),
-      .port_decision_stream  (port_decision_stream),
-      .decision_port_grant   (decision_port_grant),
-      .decision_port_verdict (decision_port_verdict),
-      .decision_port_edit    (decision_port_edit),
-      .decision_port_sequence(decision_port_sequence),
-      .regs_control_write    (regs_control_write),
-      .regs_gen_seq_write    (regs_gen_seq_write),
-      .regs_write_stream     (regs_write_stream),
-      .regs_control_value    (regs_control_value),
-      .regs_gen_seq_value    (regs_gen_seq_value),
-      .stream_control        (stream_control),
-      .stream_gen_seq        (stream_gen_seq),
-      .stream_recovery       (stream_recovery),
-      .event_valid           (event_valid),
-      .event_stream          (event_stream),
-      .event_outcome         (event_outcome),
-      .event_lost            (event_lost),
-      .event_resets          (event_resets)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .running                (running),
+      .port_decision_request  (port_decision_request),
+      .port_decision_header   (port_decision_header),
+      .port_decision_stream   (port_decision_stream),
+      .decision_port_grant    (decision_port_grant),
+      .decision_port_verdict  (decision_port_verdict),
+      .decision_port_edit     (decision_port_edit),
+      .decision_port_sequence (decision_port_sequence),
+      .regs_control_write     (regs_control_write),
+      .regs_gen_seq_write     (regs_gen_seq_write),
+      .regs_write_stream      (regs_write_stream),
+      .regs_control_value     (regs_control_value),
+      .regs_gen_seq_value     (regs_gen_seq_value),
+      .regs_counter_read      (regs_counter_read),
+      .decision_counter_read  (decision_counter_read),
+      .decision_counter_stream(decision_counter_stream),
+      .decision_late_read     (decision_late_read),
+      .decision_late_stream   (decision_late_stream),
+      .stream_control         (stream_control),
+      .stream_gen_seq         (stream_gen_seq),
+      .stream_recovery        (stream_recovery),
+      .event_valid            (event_valid),
+      .event_stream           (event_stream),
+      .event_outcome          (event_outcome),
+      .event_lost             (event_lost),
+      .event_resets           (event_resets)
   );
 
   // REGISTERS
@@ -145,30 +156,35 @@ module mlw_frer
       .NUM_STREAMS(NUM_STREAMS),
       .USER_W     (USER_W)
   ) u_regs (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .running           (running),
-      .psel              (psel),
-      .penable           (penable),
-      .pwrite            (pwrite),
-      .paddr             (paddr),
-      .pwdata            (pwdata),
-      .prdata            (prdata),
-      .pready            (pready),
-      .pslverr           (pslverr),
-      .regs_control_write(regs_control_write),
-      .regs_gen_seq_write(regs_gen_seq_write),
-      .regs_write_stream (regs_write_stream),
-      .regs_control_value(regs_control_value),
-      .regs_gen_seq_value(regs_gen_seq_value),
-      .stream_control    (stream_control),
-      .stream_gen_seq    (stream_gen_seq),
-      .stream_recovery   (stream_recovery),
-      .event_valid       (event_valid),
-      .event_stream      (event_stream),
-      .event_outcome     (event_outcome),
-      .event_lost        (event_lost),
-      .event_resets      (event_resets)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .running                (running),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .prdata                 (prdata),
+      .pready                 (pready),
+      .pslverr                (pslverr),
+      .regs_control_write     (regs_control_write),
+      .regs_gen_seq_write     (regs_gen_seq_write),
+      .regs_write_stream      (regs_write_stream),
+      .regs_control_value     (regs_control_value),
+      .regs_gen_seq_value     (regs_gen_seq_value),
+      .stream_control         (stream_control),
+      .stream_gen_seq         (stream_gen_seq),
+      .stream_recovery        (stream_recovery),
+      .decision_counter_read  (decision_counter_read),
+      .decision_counter_stream(decision_counter_stream),
+      .decision_late_read     (decision_late_read),
+      .decision_late_stream   (decision_late_stream),
+      .regs_counter_read      (regs_counter_read),
+      .event_valid            (event_valid),
+      .event_stream           (event_stream),
+      .event_outcome          (event_outcome),
+      .event_lost             (event_lost),
+      .event_resets           (event_resets)
   );
 
 endmodule

@@ -80,6 +80,47 @@ module mlw_frer_checker
     $error("verdict not one cycle after its grant");
   end
 
+  // COUNTER RAM
+  // A counter read takes the select stage's RAM read and its slot, and the RAM is written only by
+  // the event stage.
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {u_regs.regs_counter_read, u_regs.decision_counter_read, u_regs.decision_late_read}
+  ))
+  else begin
+    failures++;
+    $error("two reads of the counter RAM in one cycle");
+  end
+
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_decision.late_read_q |-> decision_port_grant == '0)
+  else begin
+    failures++;
+    $error("a grant in the cycle of a late counter read");
+  end
+
+  // No port loses two decision slots in a row
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_decision.select_request && u_decision.slot_lost_q[u_decision.select_port_q] |->
+                   u_decision.select_valid)
+  else begin
+    failures++;
+    $error("a port lost a second decision slot in a row");
+  end
+
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_regs.counter_write == event_valid)
+  else begin
+    failures++;
+    $error("counter RAM write without an event, or an event without its write");
+  end
+
+  assert property (@(posedge clk) disable iff (checks_off)
+                   u_regs.counter_write |-> !$isunknown(u_regs.counter_write_word))
+  else begin
+    failures++;
+    $error("counter RAM written with an undefined word");
+  end
+
   // An event carries exactly one recovery outcome or none
   assert property (@(posedge clk) disable iff (checks_off) event_valid |-> $onehot0(
       {
@@ -163,6 +204,20 @@ module mlw_frer_checker
     else begin
       failures++;
       $error("port %0d pops an empty buffer", port);
+    end
+
+    assert property (@(posedge clk) disable iff (checks_off)
+                     g_port[port].u_port.ram_count_q <= NUM_PORTS + BEAT_RAM_MARGIN)
+    else begin
+      failures++;
+      $error("port %0d holds more beats than its RAM", port);
+    end
+
+    assert property (@(posedge clk) disable iff (checks_off)
+                     g_port[port].u_port.beat_read |=> g_port[port].u_port.head_valid_q)
+    else begin
+      failures++;
+      $error("port %0d read a beat that did not reach the head", port);
     end
 
     assert property (@(posedge clk) disable iff (checks_off)
