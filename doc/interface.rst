@@ -582,7 +582,9 @@ this order:
    k-3 or earlier, the next entry starts at E. After the last entry, or after an entry that ended at
    the cycle end, this is entry 0 of a new cycle at S = E, unless that cycle would already be over
    (``T(k) >= E + C``). In that case the block realigns instead (see Time steps).
-3. Realignment done. The running entry's end becomes the computed cycle start.
+3. Realign. When T(k) is before the start of the running entry, the block realigns (see Time
+   steps).
+4. Realignment done. Entry 0 of the computed cycle F starts, with S = F.
 
 A step that starts an entry counts as that entry's start step, and so does a completed
 realignment. An entry therefore lasts at least three steps (three clock cycles) even when its
@@ -590,9 +592,14 @@ interval is shorter, and a schedule that falls behind catches up at one entry ev
 
 An event of the list at time t (an entry start) takes effect at the step on the first T(k) at or
 after t, subject to the three-step rule, and is seen at the ports from cycle k+3. A gate counts as
-open only while T(k) is before the end E of the running entry, so an entry that is already over
-(while the schedule catches up or waits for a realignment) opens no gate. Its operation still
-counts for the hold.
+open only while T(k) is before the end E of the running entry and no realignment is waiting or
+running, so an entry that is already over (while the schedule catches up) or that a step has left
+behind opens no gate. Its operation still counts for the hold.
+
+The running order of the entries in a cycle is entry 0, 1 and so on up to the first entry that ends
+at the cycle end. Entries after it are cut from the cycle and never run. The duration of an entry
+that runs is its end minus its start, which is its interval cut at the cycle end, or the rest of
+the cycle for that entry.
 
 Guard band
 ~~~~~~~~~~
@@ -608,27 +615,43 @@ by 15.625 ns (one clock cycle) every cycle, never below zero. With preemption en
 and the preemptable MAC are two links. With it clear they are one link, and a start on either MAC
 adds to the same B.
 
-The open time at the step on T(k) is ``E - T(k)``, where E is the end of the entry running after
-that step, or ``X - T(k)`` when a pending change time X is known and earlier. A negative open time
-counts as zero, and an open time of 131,071 ns or more counts as unlimited. The guard band admits a
-frame when ``W(L) + B <= open time``, with B rounded up to whole nanoseconds as it is in the start
-cycle. A frame that fills the open time exactly is admitted, and an unlimited open time admits every
-frame.
+A start in cycle n is judged with the B that has fallen for every cycle before n but not for cycle
+n. At the end of cycle n, B first falls by 15.625 ns (never below zero) and then the W(L) of every
+frame started in cycle n is added, so a new frame's wire time starts to fall in the cycle after its
+start. In symbols, ``B(n+1) = max(B(n) - 15.625, 0) + sum of W(L) started in cycle n``, with B kept
+exactly in eighths of a nanosecond.
 
-The guard band applies to every class with two exceptions:
+The open time of class c at the step on T(k) is the time from T(k) until its gate next closes,
+counted across entries. While the gate is open, with E the end of the entry that runs after the
+step's own action:
 
-* a class whose gate is open in every entry 0 to N-1 of the oper list uses ``X - T(k)`` as its open
-  time while a change time X is known, and is unlimited otherwise;
-* a class of the preemptable MAC needs no guard band while preemption enable is set and the next
-  event (see Hold and release) is a Set-And-Hold-MAC. The hold then reaches the MAC merge sublayer
-  before the gate closes, and the sublayer cuts the frame.
+* the running list gives ``(E - T(k)) + P``, where P is the sum of the durations of the entries that
+  follow the running one in running order, on through the end of the cycle and the entries of the
+  next cycle, up to the first entry whose gate of c is closed (whatever its duration);
+* when class c is open in every entry that runs in a cycle, the running list's part is unlimited, and
+  so it is while there is no oper list;
+* when a change time X is known and ``X - T(k)`` is at most the running list's part, the open time
+  is ``(X - T(k)) + Q`` instead, where Q is the sum of the durations of the new list's entries from
+  entry 0 up to the first one whose gate of c is closed. Q is zero when c is closed in entry 0 and
+  unlimited when c is open in every entry that runs in the new list's cycle. The new list's
+  durations follow from its admin entries, ADMIN_CYCLE_TIME and ADMIN_LIST_LENGTH.
 
-Without an oper list and without a known X every class is unlimited.
+A negative open time counts as zero, and an open time of 131,071 ns or more counts as unlimited.
+The guard band admits a frame when ``W(L) + B <= open time``, with B rounded up to whole
+nanoseconds. A frame that fills the open time exactly is admitted, and an unlimited open time admits
+every frame.
 
-Note that an entry end counts as the gate closing for the guard band even when the class's gate is
-open in the next entry as well. A frame longer than the entry it starts in is therefore held back,
-although its gate would stay open for it. This is a limit of the block. Lists that send long frames
-on a class across entry boundaries should keep the class open in every entry or merge the entries.
+For example, with a cycle of entries of 2,000, 3,000, 2,000 and 5,000 ns in which class 3 is open
+in entries 2, 3 and 0 and closed in entry 1, the open time of class 3 at 1,500 ns into entry 2 is
+500 + 5,000 + 2,000 = 7,500 ns, which takes in the wrap of the list.
+
+A class of the preemptable MAC needs no guard band while preemption enable is set and the next event
+(see Hold and release) is a Set-And-Hold-MAC. The hold then reaches the MAC merge sublayer before the
+gate closes, and the sublayer cuts the frame.
+
+The block reads P and Q from a table of the open time that follows each entry, one value per entry
+and class, which it fills from the admin list while a list change is pending (see List change). No
+search of the list is made while the list runs.
 
 The guard band starts at T(k) of the step, while the first beat is offered four cycles later. With
 preemption enable set an express frame can still wait on the wire behind the part of a preemptable
@@ -676,11 +699,27 @@ the change time is
 * otherwise X = B + k x C for the smallest whole k with ``X >= t0``, which is
   ``t0 + (C - r)`` with ``r = (t0 - B) mod C``, or t0 when r is zero.
 
-X is known to the steps on T(w+67) and later, and CONFIG_CHANGE_TIME reads X from cycle w+68, the
-cycle of that step. The block computes r by shift and subtract over 64 cycles. From the step on T(w)
-to the step on T(w+66) no frame starts on either MAC, because X may already be due. Every list
-change therefore stops new starts for 67 cycles (1,047 ns), and a frame whose window falls in that
-time waits for its next window. Software should write CONFIG_CHANGE away from short windows. The running list keeps
+The block computes r on one shift-and-subtract engine that it shares with the realignment (see
+Time steps). A computation takes the engine in a step s and gives its result to the step on
+T(s+67). With the engine free, s is w, so X is known to the steps on T(w+67) and later, and
+CONFIG_CHANGE_TIME reads X from cycle w+68, the cycle of that step. From the step on T(w) to the
+step before the one that knows X no frame starts on either MAC, because X may already be due. Every
+list change therefore stops new starts for at least 67 cycles (1,047 ns), and a frame whose window
+falls in that time waits for its next window. Software should write CONFIG_CHANGE away from short
+windows.
+
+The engine serves one computation at a time:
+
+* a list change that finds a realignment computing waits for it, and takes the engine in the step
+  in which the realignment is done, so t0 is T(s) of that step and the stop on starts lasts up to
+  133 cycles;
+* a realignment that finds a list change computing waits for it in the same way, with its gates
+  closed, and uses T(s) of the step in which it takes the engine;
+* when both ask in the same step, the list change takes the engine first;
+* a switch ends a realignment that waits or computes.
+
+While the change is pending the block also fills the open-time table of the new list (see Guard
+band) in the 64 cycles after w, so the table is ready before X can be known. The running list keeps
 running until the step that switches, which cuts its running entry and cycle at X. When X is already
 past at the switch, the new list catches up as described for steps.
 
@@ -694,19 +733,34 @@ Time steps
 ~~~~~~~~~~
 
 time_ns may jump at any time. Entry ends are absolute times, so a step backwards that stays within
-the running cycle holds the running entry until time_ns passes its end again. A step forwards makes
-the schedule catch up at one entry per three steps.
+the running entry changes nothing, and the entry ends when time_ns passes its end again. A step
+forwards makes the schedule catch up at one entry per three steps.
 
-The block realigns in two cases: when a new cycle would already be over when it starts (rule 2 of
-Schedule), and when T(k) is before the start of the running cycle. It keeps the running entry and
-computes, with the same arithmetic and latency as a change time, the start F of the cycle that holds
-T(k), the largest ``OPER_BASE_TIME + j x OPER_CYCLE_TIME`` at or before T(k). At the step on T(k+67)
-the running entry's end, its cycle start and its cycle end become F, so entry 0 of the cycle at F
-follows three steps later and the entries catch up to the one that is due, at one entry per three
-steps. Until then the running entry's gates count as open only while T(k) is before its end, which
-is already past, so no gate opens. When T(k) is before OPER_BASE_TIME, F is OPER_BASE_TIME and the
-running entry is held until then. A switch during a realignment ends it. After a step of any size
-the schedule is therefore back on its lattice within 70 + 3 x OPER_LIST_LENGTH cycles.
+The block realigns in two cases: when T(k) is before the start of the running entry (rule 3 of
+Schedule), and when a new cycle would already be over when it starts (rule 2). The realignment
+takes the engine in step s (s = k when the engine is free, see List change) and computes the start F
+of the cycle that holds ``T(s) + 1,024 ns``, the largest ``OPER_BASE_TIME + j x OPER_CYCLE_TIME`` at
+or before it for any whole j, negative values included. The lattice of cycles therefore runs on
+before OPER_BASE_TIME, and a step to before the base time is handled as any other. The 1,024 ns lead
+is a little less than the 67 cycles of the computation, so entry 0 of cycle F is due, but not long
+past, when the realignment is done, and a short cycle cannot send the block into a new realignment
+at every restart.
+
+The realignment is done at the step on T(s+67), where entry 0 of the cycle at F starts. Until then no gate is open, later steps
+of time_ns are not looked at, and the running entry's operation still counts for the hold. From
+entry 0 the schedule catches up to the entry that is due at one entry per three steps. A switch
+during a realignment ends it. A step back before F, seen after the realignment is done, starts a new
+one.
+
+The time a step takes to settle does not grow with the step. With L = OPER_LIST_LENGTH, within
+``136 + 6 x L`` cycles of a step of any size, backwards or forwards, the running entry is the one
+that holds time_ns, as long as time_ns then runs on normally and every entry lasts at least three
+cycles. The bound adds up a catch-up to the end of the running cycle (3 x L), a wait for the engine
+(66), the computation (67), a catch-up from entry 0 (3 x L) and the three cycles to the ports.
+
+A change time X is an absolute time and does not move with a step. A step back while a change is
+pending delays the switch until time_ns reaches X again, while the running list goes on as above. A
+step forwards to X or later switches at the next step once X is known.
 
 Wrong lengths
 ~~~~~~~~~~~~~
