@@ -2,6 +2,8 @@ rtl/mlw_tas_pkg.sv
 rtl/mlw_reset_sync.sv
 rtl/mlw_stat_counter.sv
 rtl/mlw_tas_remainder.sv
+rtl/mlw_sram_2p.sv
+rtl/mlw_tas_open_table.sv
 rtl/mlw_tas_lists.sv
 rtl/mlw_tas_schedule.sv
 rtl/mlw_tas_transmit.sv

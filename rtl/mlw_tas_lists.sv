@@ -2,26 +2,24 @@
 module mlw_tas_lists
   import mlw_tas_pkg::*;
 #(
-  parameter int unsigned NUM_CLASSES = 8,
-  parameter int unsigned LIST_DEPTH = 64,
-  localparam int unsigned INDEX_W = $clog2(LIST_DEPTH)
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned LIST_DEPTH = 64,
+    localparam int unsigned INDEX_W = $clog2(LIST_DEPTH)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB WRITES
-  input logic csr_lists_gates_write,
-  input logic csr_lists_interval_write,
-  input logic [INDEX_W-1:0] csr_lists_index,
-  input logic [APB_DATA_W-1:0] csr_lists_data,
+    // APB WRITES
+    input logic csr_lists_gates_write,
+    input logic csr_lists_interval_write,
+    input logic [INDEX_W-1:0] csr_lists_index,
+    input logic [APB_DATA_W-1:0] csr_lists_data,
 
-  // SWITCH
-  input logic schedule_lists_switch,
-  input logic [LIST_LENGTH_W-1:0] admin_length,
+    // SWITCH
+    input logic schedule_lists_switch,
 
-  output list_entry_t [LIST_DEPTH-1:0] admin_list,
-  output list_entry_t [LIST_DEPTH-1:0] oper_list,
-  output gates_t admin_always_open
+    output list_entry_t [LIST_DEPTH-1:0] admin_list,
+    output list_entry_t [LIST_DEPTH-1:0] oper_list
 );
 
   localparam gates_t CLASS_PRESENT = gates_t'({MAX_CLASSES{1'b1}} >> (MAX_CLASSES - NUM_CLASSES));
@@ -49,17 +47,6 @@ module mlw_tas_lists
       oper_list <= '0;
     end else if (schedule_lists_switch) begin
       oper_list <= admin_list;
-    end
-  end
-
-  // ALWAYS-OPEN CLASSES
-  // Entries at and past the list length do not take part.
-  always_comb begin
-    admin_always_open = '1;
-    for (int entry = 0; entry < LIST_DEPTH; entry++) begin
-      if (LIST_LENGTH_W'(entry) < admin_length) begin
-        admin_always_open &= admin_list[entry].gates;
-      end
     end
   end
 

@@ -25,6 +25,10 @@ package mlw_tas_pkg;
   // Change time and realignment, from the starting step to the step that uses the result
   localparam int unsigned REMAINDER_STEPS = 64;
 
+  // A realignment aims at the cycle that holds the time this much later, a little less than the
+  // 67 cycles it takes, so entry 0 of that cycle is due when it starts.
+  localparam int unsigned REALIGN_LEAD_NS = 1024;
+
   typedef logic [TIME_W-1:0] time_ns_t;
   typedef logic [INTERVAL_W-1:0] interval_t;
   typedef logic [MAX_CLASSES-1:0] gates_t;
@@ -59,6 +63,28 @@ package mlw_tas_pkg;
       return OPEN_MAX;
     end
     return difference[OPEN_W-1:0];
+  endfunction
+
+  // Saturating sums, where OPEN_MAX stands for 131,071 ns or more
+  function automatic open_t open_add(open_t first, open_t second);
+    logic [OPEN_W:0] sum;
+    sum = (OPEN_W + 1)'(first) + (OPEN_W + 1)'(second);
+    return sum[OPEN_W] ? OPEN_MAX : sum[OPEN_W-1:0];
+  endfunction
+
+  function automatic open_t open_sum(interval_t interval, open_t open);
+    logic [INTERVAL_W:0] sum;
+    sum = (INTERVAL_W + 1)'(interval) + (INTERVAL_W + 1)'(open);
+    return (sum >= (INTERVAL_W + 1)'(OPEN_MAX)) ? OPEN_MAX : sum[OPEN_W-1:0];
+  endfunction
+
+  // Open time after an entry from the run of open entries that follows it in the list. The run
+  // counts while it closes before the cycle end (room), and otherwise the rest of the cycle and the
+  // first run of the next cycle take its place.
+  function automatic open_t open_after(open_t run, interval_t room, open_t first_open);
+    open_t room_open;
+    room_open = (room >= INTERVAL_W'(OPEN_MAX)) ? OPEN_MAX : room[OPEN_W-1:0];
+    return (run < room_open) ? run : open_sum(room, first_open);
   endfunction
 
 endpackage

@@ -2,44 +2,42 @@
 module mlw_tas_transmit
   import mlw_tas_pkg::*;
 #(
-  parameter int unsigned NUM_CLASSES = 8,
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES)
+    parameter int unsigned NUM_CLASSES = 8,
+    localparam int unsigned CLASS_W = $clog2(NUM_CLASSES)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // CLASS QUEUES
-  input logic [NUM_CLASSES-1:0] s_axis_tvalid,
-  output logic [NUM_CLASSES-1:0] s_axis_tready,
-  input logic [NUM_CLASSES-1:0][BEAT_W-1:0] s_axis_tdata,
-  input logic [NUM_CLASSES-1:0][KEEP_W-1:0] s_axis_tkeep,
-  input logic [NUM_CLASSES-1:0] s_axis_tlast,
-  input logic [NUM_CLASSES-1:0][LENGTH_W-1:0] s_axis_tuser,
+    // CLASS QUEUES
+    input logic [NUM_CLASSES-1:0] s_axis_tvalid,
+    output logic [NUM_CLASSES-1:0] s_axis_tready,
+    input logic [NUM_CLASSES-1:0][BEAT_W-1:0] s_axis_tdata,
+    input logic [NUM_CLASSES-1:0][KEEP_W-1:0] s_axis_tkeep,
+    input logic [NUM_CLASSES-1:0] s_axis_tlast,
+    input logic [NUM_CLASSES-1:0][LENGTH_W-1:0] s_axis_tuser,
 
-  // MACS (0 express, 1 preemptable)
-  output logic [1:0] mac_tvalid,
-  input logic [1:0] mac_tready,
-  output logic [1:0][BEAT_W-1:0] mac_tdata,
-  output logic [1:0][KEEP_W-1:0] mac_tkeep,
-  output logic [1:0] mac_tlast,
+    // MACS (0 express, 1 preemptable)
+    output logic [1:0] mac_tvalid,
+    input logic [1:0] mac_tready,
+    output logic [1:0][BEAT_W-1:0] mac_tdata,
+    output logic [1:0][KEEP_W-1:0] mac_tkeep,
+    output logic [1:0] mac_tlast,
 
-  // SCHEDULE
-  input gates_t schedule_transmit_gates_s3,
-  input gates_t schedule_transmit_exempt_s3,
-  input open_t schedule_transmit_open_entry_s3,
-  input open_t schedule_transmit_open_change_s3,
-  input logic schedule_transmit_blocked_s3,
-  input logic schedule_transmit_hold_close_s3,
-  input logic preempt_hold,
+    // SCHEDULE
+    input gates_t schedule_transmit_gates_s3,
+    input open_t [NUM_CLASSES-1:0] schedule_transmit_open_s3,
+    input logic schedule_transmit_blocked_s3,
+    input logic schedule_transmit_hold_close_s3,
+    input logic preempt_hold,
 
-  // CONFIGURATION
-  input gates_t csr_frame_preemption,
-  input logic csr_preemption_enable,
+    // CONFIGURATION
+    input gates_t csr_frame_preemption,
+    input logic   csr_preemption_enable,
 
-  // STATISTICS EVENTS
-  output logic [NUM_CLASSES-1:0] transmit_csr_frame,
-  output logic [NUM_CLASSES-1:0] transmit_csr_guard_wait,
-  output logic [NUM_CLASSES-1:0] transmit_csr_length_mismatch
+    // STATISTICS EVENTS
+    output logic [NUM_CLASSES-1:0] transmit_csr_frame,
+    output logic [NUM_CLASSES-1:0] transmit_csr_guard_wait,
+    output logic [NUM_CLASSES-1:0] transmit_csr_length_mismatch
 );
 
   localparam int unsigned NUM_MACS = 2;
@@ -58,8 +56,9 @@ module mlw_tas_transmit
   mac_state_t [NUM_MACS-1:0] mac;
 
   // LINK BUSY TIME
-  // Wire time still owed by started frames, counted down in clock cycles. Without preemption
-  // both MACs share one link, kept in entry 0.
+  // Wire time still owed by started frames, counted down in clock cycles. A start adds its wire
+  // time after the cycle's own fall, so its first fall is in the cycle after the start. Without
+  // preemption both MACs share one link, kept in entry 0.
   logic [NUM_MACS-1:0][BUSY_W-1:0] link_busy;
   logic [NUM_MACS-1:0][OPEN_W-1:0] link_busy_ns;
   logic [NUM_MACS-1:0] link_of_mac;
@@ -93,8 +92,7 @@ module mlw_tas_transmit
 
       preemptable[class_index] = csr_frame_preemption[class_index];
       needed = wire_time(s_axis_tuser[class_index]);
-      limit = schedule_transmit_exempt_s3[class_index] ? schedule_transmit_open_change_s3 :
-          schedule_transmit_open_entry_s3;
+      limit = schedule_transmit_open_s3[class_index];
       guard_ok[class_index] = (preemptable[class_index] && csr_preemption_enable &&
           schedule_transmit_hold_close_s3) || limit == OPEN_MAX ||
           (OPEN_W + 1)'(needed) + (OPEN_W + 1)'(link_busy_ns[link_of_mac[preemptable[class_index]]])
@@ -153,9 +151,9 @@ module mlw_tas_transmit
       logic [3:0] beat_bytes;
 
       mac_tvalid[mac_index] = mac[mac_index].busy && s_axis_tvalid[mac[mac_index].class_id];
-      mac_tdata[mac_index] = s_axis_tdata[mac[mac_index].class_id];
-      mac_tkeep[mac_index] = s_axis_tkeep[mac[mac_index].class_id];
-      mac_tlast[mac_index] = s_axis_tlast[mac[mac_index].class_id];
+      mac_tdata[mac_index]  = s_axis_tdata[mac[mac_index].class_id];
+      mac_tkeep[mac_index]  = s_axis_tkeep[mac[mac_index].class_id];
+      mac_tlast[mac_index]  = s_axis_tlast[mac[mac_index].class_id];
       if (mac[mac_index].busy) begin
         s_axis_tready[mac[mac_index].class_id] = mac_tready[mac_index];
       end
@@ -197,19 +195,14 @@ module mlw_tas_transmit
     end else begin
       for (int link = 0; link < NUM_MACS; link++) begin
         logic [BUSY_W:0] owed;
-        owed = (BUSY_W + 1)'(link_busy[link]);
+        owed = (link_busy[link] > EIGHTHS_PER_CYCLE) ?
+            (BUSY_W + 1)'(link_busy[link] - EIGHTHS_PER_CYCLE) : '0;
         for (int mac_index = 0; mac_index < NUM_MACS; mac_index++) begin
           if (start[mac_index] && link_of_mac[mac_index] == link[0]) begin
             owed = owed + (BUSY_W + 1)'({wire_time(s_axis_tuser[winner[mac_index]]), 3'b000});
           end
         end
-        if (owed <= (BUSY_W + 1)'(EIGHTHS_PER_CYCLE)) begin
-          link_busy[link] <= '0;
-        end else if (owed - (BUSY_W + 1)'(EIGHTHS_PER_CYCLE) > (BUSY_W + 1)'({BUSY_W{1'b1}})) begin
-          link_busy[link] <= '1;
-        end else begin
-          link_busy[link] <= BUSY_W'(owed - (BUSY_W + 1)'(EIGHTHS_PER_CYCLE));
-        end
+        link_busy[link] <= (owed > (BUSY_W + 1)'({BUSY_W{1'b1}})) ? '1 : BUSY_W'(owed);
       end
     end
   end

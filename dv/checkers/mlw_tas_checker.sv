@@ -1,10 +1,11 @@
-// Handshake and selection checks of the scheduled-traffic egress transmission unit.
+// Handshake, selection, guard band and schedule checks of the scheduled-traffic egress.
 module mlw_tas_checker
   import mlw_tas_pkg::*;
 #(
   parameter int unsigned NUM_CLASSES = 8,
   localparam int unsigned CLASS_W = $clog2(NUM_CLASSES),
-  localparam int unsigned NUM_MACS = 2
+  localparam int unsigned NUM_MACS = 2,
+  localparam int unsigned BUSY_W = OPEN_W + 3
 ) (
   input logic clk,
   input logic rst_n,
@@ -22,7 +23,27 @@ module mlw_tas_checker
   input logic schedule_transmit_blocked_s3,
   input gates_t csr_frame_preemption,
   input logic csr_preemption_enable,
-  input logic preempt_hold
+  input logic preempt_hold,
+
+  // GUARD BAND
+  input logic [NUM_CLASSES-1:0][LENGTH_W-1:0] s_axis_tuser,
+  input open_t [NUM_CLASSES-1:0] schedule_transmit_open_s3,
+  input logic schedule_transmit_hold_close_s3,
+  input logic [NUM_MACS-1:0][BUSY_W-1:0] link_busy,
+  input logic [NUM_MACS-1:0][OPEN_W-1:0] link_busy_ns,
+  input logic [NUM_MACS-1:0] link_of_mac,
+
+  // SCHEDULE
+  input logic oper_valid,
+  input logic realigning,
+  input logic realign_running,
+  input logic change_running,
+  input logic change_pending,
+  input logic change_ready,
+  input logic grant_change,
+  input logic grant_realign,
+  input logic schedule_lists_switch,
+  input logic table_filling
 );
 
   typedef struct packed {
@@ -86,6 +107,72 @@ module mlw_tas_checker
       !(mac_view[0].busy && mac_view[1].busy && mac_view[0].class_id == mac_view[1].class_id))
   else $error("one class on both MACs");
 
+  // GUARD BAND
+  // A start that is not exempt fits its wire time and the link's busy time into the open time
+  for (genvar mac_index = 0; mac_index < NUM_MACS; mac_index++) begin : g_guard
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start[mac_index] && !(mac_index == 1 && csr_preemption_enable &&
+        schedule_transmit_hold_close_s3) && schedule_transmit_open_s3[winner[mac_index]] != '1
+        |-> 32'(wire_time(s_axis_tuser[winner[mac_index]])) +
+        32'(link_busy_ns[link_of_mac[mac_index]]) <=
+        32'(schedule_transmit_open_s3[winner[mac_index]]))
+    else $error("MAC %0d started class %0d past its guard band", mac_index, winner[mac_index]);
+  end
+
+  // A lone start on an idle link owes its whole wire time in the next cycle
+  logic lone_mac;
+  logic [BUSY_W-1:0] lone_wire;
+
+  assign lone_mac = start[1];
+  assign lone_wire = BUSY_W'({wire_time(s_axis_tuser[winner[lone_mac]]), 3'b000});
+
+  for (genvar link = 0; link < NUM_MACS; link++) begin : g_link
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_busy[link] == '0 && $onehot(start) && link_of_mac[lone_mac] == link[0] |=>
+        link_busy[link] == $past(lone_wire))
+    else $error("link %0d busy time fell in the start cycle", link);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start == '0 |=> link_busy[link] <= $past(link_busy[link]))
+    else $error("link %0d busy time rose without a start", link);
+  end
+
+  // SCHEDULE
+  // One computation at a time on the shared engine, the change first, and no wait past one
+  // computation
+  int unsigned realign_wait;
+  int unsigned change_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      realign_wait <= 0;
+      change_wait <= 0;
+    end else begin
+      realign_wait <= (realigning && !realign_running && !grant_realign) ? realign_wait + 1 : 0;
+      change_wait <= (change_pending && !change_ready && !change_running && !grant_change) ?
+          change_wait + 1 : 0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(realign_running && change_running))
+  else $error("the remainder engine serves two computations");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(grant_change && grant_realign))
+  else $error("the remainder engine granted twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      realign_wait <= REMAINDER_STEPS + 3 && change_wait <= REMAINDER_STEPS + 3)
+  else $error("a request waited past one computation");
+
+  // No gate opens while a realignment waits or computes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      realigning && oper_valid |=> schedule_transmit_gates_s3 == '0)
+  else $error("a gate opened during a realignment");
+
+  // The open-time table of the new list is complete before it becomes oper
+  assert property (@(posedge clk) disable iff (!rst_n) schedule_lists_switch |-> !table_filling)
+  else $error("lists switched while the open-time table was filling");
+
   // CLASS SIDE
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,24 +186,40 @@ module mlw_tas_checker
 
 endmodule
 
-bind mlw_tas_transmit mlw_tas_checker #(
+bind mlw_tas mlw_tas_checker #(
   .NUM_CLASSES(NUM_CLASSES)
 ) u_tas_checker (
-  .clk                         (clk),
-  .rst_n                       (rst_n),
-  .s_axis_tvalid               (s_axis_tvalid),
-  .s_axis_tready               (s_axis_tready),
-  .mac_tvalid                  (mac_tvalid),
-  .mac_tready                  (mac_tready),
-  .mac_tdata                   (mac_tdata),
-  .mac_tkeep                   (mac_tkeep),
-  .mac_tlast                   (mac_tlast),
-  .start                       (start),
-  .winner                      (winner),
-  .in_progress                 (in_progress),
-  .schedule_transmit_gates_s3  (schedule_transmit_gates_s3),
-  .schedule_transmit_blocked_s3(schedule_transmit_blocked_s3),
-  .csr_frame_preemption        (csr_frame_preemption),
-  .csr_preemption_enable       (csr_preemption_enable),
-  .preempt_hold                (preempt_hold)
+  .clk                            (clk),
+  .rst_n                          (rst_sync_n),
+  .s_axis_tvalid                  (s_axis_tvalid),
+  .s_axis_tready                  (s_axis_tready),
+  .mac_tvalid                     (u_transmit.mac_tvalid),
+  .mac_tready                     (u_transmit.mac_tready),
+  .mac_tdata                      (u_transmit.mac_tdata),
+  .mac_tkeep                      (u_transmit.mac_tkeep),
+  .mac_tlast                      (u_transmit.mac_tlast),
+  .start                          (u_transmit.start),
+  .winner                         (u_transmit.winner),
+  .in_progress                    (u_transmit.in_progress),
+  .schedule_transmit_gates_s3     (schedule_transmit_gates_s3),
+  .schedule_transmit_blocked_s3   (schedule_transmit_blocked_s3),
+  .csr_frame_preemption           (csr_frame_preemption),
+  .csr_preemption_enable          (csr_preemption_enable),
+  .preempt_hold                   (preempt_hold),
+  .s_axis_tuser                   (s_axis_tuser),
+  .schedule_transmit_open_s3      (schedule_transmit_open_s3),
+  .schedule_transmit_hold_close_s3(schedule_transmit_hold_close_s3),
+  .link_busy                      (u_transmit.link_busy),
+  .link_busy_ns                   (u_transmit.link_busy_ns),
+  .link_of_mac                    (u_transmit.link_of_mac),
+  .oper_valid                     (u_schedule.oper_valid),
+  .realigning                     (u_schedule.realigning),
+  .realign_running                (u_schedule.realign_running),
+  .change_running                 (u_schedule.change_running),
+  .change_pending                 (u_schedule.change_pending),
+  .change_ready                   (u_schedule.change_ready),
+  .grant_change                   (u_schedule.grant_change),
+  .grant_realign                  (u_schedule.grant_realign),
+  .schedule_lists_switch          (schedule_lists_switch),
+  .table_filling                  (u_open_table.fill_state != '0)
 );

@@ -175,13 +175,19 @@ module mlw_tas_tb;
 
   epoch_t epochs[$];
   bit model_on = 1'b1;
+  int model_from = 0;  // first step checked against the model
   int change_write_cycle = -1000000;
   int change_block_end = -1000000;  // last step that blocks starts
   longint change_time = 0;
   bit change_open = 1'b0;  // a change is pending in the model until its switch
 
+  // A list pinned by a test that steps the time back, where the list in use no longer follows
+  // from the time alone
+  int epoch_pin = -1;
+
   function automatic int epoch_for(longint t);
     int found = 0;
+    if (epoch_pin >= 0) return epoch_pin;
     for (int index = 0; index < epochs.size(); index++) begin
       if (epochs[index].from_time <= t) found = index;
     end
@@ -199,7 +205,7 @@ module mlw_tas_tb;
     entry_end = 64'h7FFF_FFFF_FFFF_FFFF;
     entry = 0;
     if (!e.has_list) return;
-    start = e.base + ((t - e.base) / e.cycle_time) * e.cycle_time;
+    start = e.base + floor_cycles(t - e.base, e.cycle_time) * e.cycle_time;
     offset = t - start;
     done = 0;
     for (int index = 0; index < e.length; index++) begin
@@ -215,13 +221,34 @@ module mlw_tas_tb;
     end
   endfunction
 
-  function automatic bit always_open(int epoch_index, int class_index);
-    epoch_t e = epochs[epoch_index];
-    if (!e.has_list) return 1'b1;
-    for (int index = 0; index < e.length; index++) begin
-      if (!e.gates[index][class_index]) return 1'b0;
+  // Whole cycles in a signed distance, rounded down, as the lattice runs on before the base time
+  function automatic longint floor_cycles(longint distance, longint cycle_time);
+    longint whole = distance / cycle_time;
+    if (distance < 0 && whole * cycle_time != distance) whole--;
+    return whole;
+  endfunction
+
+  // Time from t until the gate of class c next closes, walking the entries of the model's lists
+  // across entry ends, cycle ends and list changes, and OPEN_UNLIMITED past 131,071 ns.
+  localparam longint OPEN_UNLIMITED = 131071;
+
+  function automatic longint open_time(longint t, int c);
+    longint at = t;
+    while (at - t < OPEN_UNLIMITED) begin
+      int epoch_index = epoch_for(at);
+      int gates;
+      longint entry_end;
+      int entry;
+      model_state(epoch_index, at, gates, entry_end, entry);
+      if (!gates[c]) return at - t;
+      if (!epochs[epoch_index].has_list) entry_end = at + OPEN_UNLIMITED;
+      if (epoch_pin < 0 && epoch_index + 1 < epochs.size() &&
+          epochs[epoch_index + 1].from_time < entry_end) begin
+        entry_end = epochs[epoch_index + 1].from_time;
+      end
+      at = entry_end;
     end
-    return 1'b1;
+    return OPEN_UNLIMITED;
   endfunction
 
   function automatic longint wire_ns(int length);
@@ -326,7 +353,7 @@ module mlw_tas_tb;
     if (k >= change_write_cycle && k <= change_block_end) begin
       fail($sformatf("class %0d started while the change time was computed", c));
     end
-    if (!model_on) return;
+    if (!model_on || k < model_from) return;
 
     epoch_index = epoch_for(t);
     model_state(epoch_index, t, gates, entry_end, entry);
@@ -340,14 +367,9 @@ module mlw_tas_tb;
         epochs[epoch_index].cycle_time + 1) * epochs[epoch_index].cycle_time) ? entry + 1 : 0] ==
         HOLD;
     if (exempt_preemptable) return;
-    if (change_open && k >= change_write_cycle + CHANGE_CYCLES && t < change_time &&
-        wire_ns(frame.declared) > change_time - t) begin
-      fail($sformatf("class %0d frame of %0d ns started %0d ns before the change", c,
-                     wire_ns(frame.declared), change_time - t));
-    end
-    if (!always_open(epoch_index, c) && wire_ns(frame.declared) > entry_end - t) begin
+    if (open_time(t, c) < OPEN_UNLIMITED && wire_ns(frame.declared) > open_time(t, c)) begin
       fail($sformatf("class %0d frame of %0d ns started with %0d ns open", c,
-                     wire_ns(frame.declared), entry_end - t));
+                     wire_ns(frame.declared), open_time(t, c)));
     end
   endfunction
 
@@ -868,11 +890,11 @@ module mlw_tas_tb;
     source_enable[0] = 1'b1;
     source_enable[1] = 1'b1;
 
-    // Backwards in entry 1: it runs until time passes its end again
+    // Backwards inside entry 1: it runs until time passes its end again
     while (longint'(time_ns) < change_at + 20000 + 7000) @(posedge clk);
     model_on = 1'b0;
     entry_end = change_at + 30000;
-    jump_ns = -3000;
+    jump_ns = -1000;
     @(posedge clk);
     from = cycle;
     while (longint'(time_ns) < entry_end + 2000) @(posedge clk);
@@ -888,11 +910,11 @@ module mlw_tas_tb;
     wait_cycles(100);
     jumped = from;
     while (time_of(jumped) - time_of(jumped - 1) < 50000) jumped++;
-    // Entry 0 of the cycle holding the new time runs three steps after the realignment
-    realigned = change_at + ((time_of(jumped) - change_at) / 10000) * 10000;
+    // Entry 0 of the cycle holding the new time starts at the step that ends the realignment
+    realigned = change_at + ((time_of(jumped) + REALIGN_LEAD_NS - change_at) / 10000) * 10000;
     while (longint'(time_ns) < realigned + 13000) @(posedge clk);
     begin
-      int k = jumped + CHANGE_CYCLES + DECISION_LAG;
+      int k = jumped + CHANGE_CYCLES;
       if (time_of(k) >= realigned + 5000) k = first_cycle_at(realigned + 10000, k);
       if (first_start(0, jumped) != k + DECISION_LAG) begin
         fail($sformatf("class 0 after realignment at %0d, %0d expected", first_start(0, jumped),
@@ -1173,7 +1195,7 @@ module mlw_tas_tb;
     jump_ns = -100000;
     wait_cycles(100);
     while (time_of(jumped) - time_of(jumped - 1) > 0) jumped++;
-    realigned = change_at + ((time_of(jumped) - change_at) / 10000) * 10000;
+    realigned = change_at + ((time_of(jumped) + REALIGN_LEAD_NS - change_at) / 10000) * 10000;
     while (longint'(time_ns) < realigned + 7000) @(posedge clk);
     k = first_cycle_at(realigned + 5000, jumped + CHANGE_CYCLES + DECISION_LAG);
     if (first_start(1, jumped) != k + DECISION_LAG) begin
@@ -1243,6 +1265,401 @@ module mlw_tas_tb;
     check_counters();
   endtask
 
+  // Lands time_ns exactly on target at the next edge and returns the first cycle of the new time
+  task automatic jump_to(longint target, output int jumped);
+    @(negedge clk);
+    jump_ns = target - longint'(time_ns);
+    jumped = cycle + 1;
+    @(posedge clk);
+  endtask
+
+  function automatic longint aligned(longint t);
+    return (t / 16) * 16;
+  endfunction
+
+  // The running entry in STATUS must be the model's for the time of the read
+  task automatic expect_entry_now(string what);
+    logic [31:0] data;
+    bit error;
+    int done;
+    int gates;
+    longint entry_end;
+    int early_entry;
+    int late_entry;
+    apb_access(1'b0, STATUS, '0, data, error, done);
+    model_state(epoch_for(time_of(done - 5)), time_of(done - 5), gates, entry_end, early_entry);
+    model_state(epoch_for(time_of(done)), time_of(done), gates, entry_end, late_entry);
+    if (!data[0] || (int'(data[15:8]) != early_entry && int'(data[15:8]) != late_entry)) begin
+      fail($sformatf("%s: STATUS %h, entry %0d expected at time %0d", what, data, late_entry,
+                     time_of(done)));
+    end
+  endtask
+
+  // A class open across three short entries and the list's wrap sends a frame longer than any one
+  // of them, and a frame 8 ns longer than the whole run waits.
+  task automatic open_across_entries();
+    int gates[] = '{'h05, 'h02, 'h05, 'h05};
+    int operation[] = '{SET_GATES, SET_GATES, SET_GATES, SET_GATES};
+    int interval[] = '{1200, 1200, 1200, 1200};
+    longint change_at;
+    longint run_start;
+    int from;
+
+    set_control(1'b1, 1'b0);
+    change_list(4, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 4800,
+                change_at);
+    wait_switch(change_at, 4, 4800);
+    run_start = change_at + 2400;
+    while (run_start < longint'(time_ns) + 1500) run_start += 4800;
+    while (longint'(time_ns) < run_start - 1100) @(posedge clk);
+    push_frame(0, 426, 426);
+    push_frame(2, 427, 427);
+    source_enable[0] = 1'b1;
+    source_enable[2] = 1'b1;
+    from = cycle;
+    while (longint'(time_ns) < run_start + 3 * 4800) @(posedge clk);
+
+    if (time_of(first_cycle_at(run_start, from)) != run_start) fail("time not aligned to the run");
+    expect_first_start(0, run_start, from, "frame filling three entries exactly");
+    if (start_cycle[2].size() != 0) fail("frame overrunning the run by 8 ns was sent");
+    expect_counter(2, GUARD_BAND_WAITS, 1);
+    expect_counter(0, GUARD_BAND_WAITS, 0);
+    set_control(1'b0, 1'b0);
+    drain(150000);
+    check_all_sent();
+    check_counters();
+  endtask
+
+  // A known change time inside the run hands the open time over to the new list's first entry
+  task automatic open_across_change();
+    int gates[] = '{'h02, 'h05};
+    int operation[] = '{SET_GATES, SET_GATES};
+    int interval[] = '{2400, 2400};
+    int new_gates[] = '{'h05, 'h02};
+    int new_operation[] = '{SET_GATES, SET_GATES};
+    int new_interval[] = '{1600, 1600};
+    longint first_change;
+    longint change_at;
+    longint run_start;
+    int from;
+
+    set_control(1'b1, 1'b0);
+    change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 4800,
+                first_change);
+    wait_switch(first_change, 2, 4800);
+    run_start = first_change + 2400;
+    while (run_start < longint'(time_ns) + 3 * 4800) run_start += 4800;
+    change_list(2, new_gates, new_operation, new_interval, run_start + 800, 3200, change_at);
+    if (change_at != run_start + 800) fail("change time is not the base time");
+    while (longint'(time_ns) < run_start - 2000) @(posedge clk);
+    push_frame(0, 276, 276);
+    push_frame(2, 277, 277);
+    source_enable[0] = 1'b1;
+    source_enable[2] = 1'b1;
+    from = cycle;
+    wait_switch(change_at, 2, 3200);
+    while (longint'(time_ns) < change_at + 3 * 3200) @(posedge clk);
+
+    if (time_of(first_cycle_at(run_start, from)) != run_start) fail("time not aligned to the run");
+    expect_first_start(0, run_start, from, "frame running on into the new list");
+    if (start_cycle[2].size() != 0) fail("frame overrunning the new list's entry was sent");
+    expect_counter(2, GUARD_BAND_WAITS, 1);
+    set_control(1'b0, 1'b0);
+    drain(150000);
+    check_all_sent();
+    check_counters();
+  endtask
+
+  // A frame started on an idle link counts its whole wire time in the next cycle, so a second
+  // frame that would fit one cycle's fall later waits on the shared link.
+  task automatic busy_time();
+    int gates[] = '{'h00, 'h03};
+    int operation[] = '{SET_GATES, SET_GATES};
+    int interval[] = '{2000, int'(wire_ns(64) + wire_ns(100)) + 8};
+    longint cycle_time = 2000 + wire_ns(64) + wire_ns(100) + 8;
+    longint change_at;
+    longint opens;
+    int from;
+
+    set_preemptable('h01);
+    set_control(1'b1, 1'b0);
+    change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 16000, cycle_time,
+                change_at);
+    wait_switch(change_at, 2, cycle_time);
+    opens = change_at + 2000;
+    if (longint'(time_ns) > opens - 200) fail("test set-up is late for the first entry 1");
+    push_frame(1, 100, 100);
+    push_frame(0, 64, 64);
+    source_enable[0] = 1'b1;
+    source_enable[1] = 1'b1;
+    from = cycle;
+    while (longint'(time_ns) < opens + 2 * cycle_time) @(posedge clk);
+
+    if (time_of(first_cycle_at(opens, from)) != opens) fail("time not aligned to entry 1");
+    expect_first_start(1, opens, from, "express frame on the idle link");
+    expect_first_start(0, opens + cycle_time, from, "preemptable frame one cycle's fall short");
+    expect_counter(0, GUARD_BAND_WAITS, 1);
+    set_control(1'b0, 1'b0);
+    drain(150000);
+    check_all_sent();
+    check_counters();
+  endtask
+
+  // Steps of one cycle, one cycle time and ten cycle times, back and forward, at and around the
+  // base time and while a change is pending. After each the running entry must be the one that
+  // holds the time within the settle bound, and starts are checked against the model again.
+  localparam int SETTLE_CYCLES = 136 + 6 * 2;
+
+  task automatic settle_after(int jumped, string what);
+    model_from = jumped + 1000000;
+    while (cycle < jumped + SETTLE_CYCLES) @(posedge clk);
+    expect_entry_now(what);
+    model_from = cycle;
+    wait_cycles(300);
+    expect_entry_now({what, ", later"});
+  endtask
+
+  task automatic step_sizes();
+    int gates[] = '{'h01, 'h02};
+    int operation[] = '{SET_GATES, SET_GATES};
+    int interval[] = '{4000, 6000};
+    int new_gates[] = '{'h02, 'h01};
+    int new_interval[] = '{5000, 3000};
+    int short_interval[] = '{500, 500};
+    longint sizes[] = '{16, 10000, 100000};
+    longint change_at;
+    longint base;
+    longint next_change;
+    longint cycle_start;
+    int jumped;
+    logic [31:0] data;
+
+    set_control(1'b1, 1'b0);
+    for (int c = 0; c < 2; c++) begin
+      fill(c, 4000, 64, 64);
+      source_enable[c] = 1'b1;
+    end
+    base = aligned(longint'(time_ns)) + 16000;
+    change_list(2, gates, operation, interval, base, 10000, change_at);
+    wait_switch(change_at, 2, 10000);
+    epoch_pin = epochs.size() - 1;
+
+    // Around the base time: to just before it, onto it, and ten cycle times before it
+    jump_to(base - 16, jumped);
+    settle_after(jumped, "one cycle before the base time");
+    jump_to(base, jumped);
+    settle_after(jumped, "onto the base time");
+    jump_to(base + 16, jumped);
+    settle_after(jumped, "one cycle after the base time");
+    jump_to(base - 100000 + 2000, jumped);
+    settle_after(jumped, "ten cycle times before the base time");
+    jump_to(base - 10000 + 7000, jumped);
+    settle_after(jumped, "one cycle time before the base time");
+
+    // Inside the lattice, each size both ways from inside entry 1
+    foreach (sizes[index]) begin
+      for (int direction = 0; direction < 2; direction++) begin
+        cycle_start = base + floor_cycles(longint'(time_ns) - base, 10000) * 10000;
+        while (longint'(time_ns) < cycle_start + 10000 + 6000) @(posedge clk);
+        jump_to(longint'(time_ns) + (direction == 0 ? sizes[index] : -sizes[index]), jumped);
+        settle_after(jumped, $sformatf("step of %s%0d ns", direction == 0 ? "+" : "-",
+                                       sizes[index]));
+      end
+    end
+
+    // While a change is pending: the running list follows the steps and X stays put
+    next_change = aligned(longint'(time_ns)) + 300000;
+    change_list(2, new_gates, operation, new_interval, next_change, 8000, change_at);
+    wait_cycles(CHANGE_CYCLES + 2);
+    expect_register(CONFIG_CHANGE_TIME, change_at[31:0]);
+    jump_to(longint'(time_ns) - 100000, jumped);
+    settle_after(jumped, "ten cycle times back with a change pending");
+    jump_to(longint'(time_ns) + 10000, jumped);
+    settle_after(jumped, "one cycle time forward with a change pending");
+    jump_to(longint'(time_ns) - 16, jumped);
+    settle_after(jumped, "one cycle back with a change pending");
+    expect_register(CONFIG_CHANGE, 32'd1);
+    expect_register(CONFIG_CHANGE_TIME, change_at[31:0]);
+
+    // Forward past X switches at the next step
+    model_from = cycle + 1000000;
+    jump_to(change_at + 3000, jumped);
+    wait_cycles(8);
+    expect_register(CONFIG_CHANGE, 32'd0);
+    expect_register(OPER_CYCLE_TIME, 32'd8000);
+    change_open = 1'b0;
+    epoch_pin = epochs.size() - 1;
+    model_from = cycle;
+    wait_cycles(300);
+    expect_entry_now("after the switch");
+    read_register(STATUS, data);
+
+    // A 1 us cycle, shorter than a realignment, still settles after a step back
+    model_from = cycle + 1000000;
+    change_list(2, gates, operation, short_interval, aligned(longint'(time_ns)) + 16000, 1000,
+                change_at);
+    wait_switch(change_at, 2, 1000);
+    change_open = 1'b0;
+    epoch_pin = epochs.size() - 1;
+    jump_to(longint'(time_ns) - 10000 + 300, jumped);
+    settle_after(jumped, "ten cycle times back in a 1 us cycle");
+    epoch_pin = -1;
+
+    for (int c = 0; c < 2; c++) source_enable[c] = 1'b0;
+    set_control(1'b0, 1'b0);
+    drain(150000);
+    check_all_sent();
+    check_counters();
+  endtask
+
+  // One shift-and-subtract engine serves the change time and the realignment. Each waits while the
+  // other computes, and the change goes first when both ask in one step.
+  bit engine_collision = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.u_schedule.grant_change && dut.u_schedule.realign_ask) engine_collision <= 1'b1;
+  end
+
+  // No start decided on a step from first to last, and class c's first start after that on the
+  // step on T(k)
+  task automatic expect_quiet_then(int first, int last, int c, int k, string what);
+    for (int other = 0; other < NUM_CLASSES; other++) begin
+      foreach (start_cycle[other][index]) begin
+        int step = start_cycle[other][index] - DECISION_LAG;
+        if (step >= first && step <= last) begin
+          fail($sformatf("%s: class %0d started on step %0d", what, other, step));
+        end
+      end
+    end
+    if (first_start(c, first) != k + DECISION_LAG) begin
+      fail($sformatf("%s: class %0d started at %0d, %0d expected", what, c, first_start(c, first),
+                     k + DECISION_LAG));
+    end
+  endtask
+
+  task automatic engine_arbitration();
+    int gates[] = '{'h01, 'h02};
+    int operation[] = '{SET_GATES, SET_GATES};
+    int interval[] = '{6000, 4000};
+    longint change_at;
+    longint cycle_start;
+    longint new_base;
+    longint expected_change;
+    longint realign_time;
+    int jumped;
+    int written;
+    int k;
+    logic [31:0] unused;
+    bit error;
+
+    set_control(1'b1, 1'b0);
+    change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 10000,
+                change_at);
+    wait_switch(change_at, 2, 10000);
+    for (int c = 0; c < 2; c++) begin
+      fill(c, 3000, 64, 64);
+      source_enable[c] = 1'b1;
+    end
+    model_on = 1'b0;
+
+    // Realignment waits for a change that is computing. Ten cycles after the write a step back
+    // into entry 0 asks for the engine, which it gets at the change's last step.
+    cycle_start = change_at + floor_cycles(longint'(time_ns) - change_at, 10000) * 10000;
+    while (longint'(time_ns) < cycle_start + 10000 + 7000) @(posedge clk);
+    cycle_start += 10000;
+    change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 500000, 10000,
+                expected_change);
+    written = change_write_cycle;
+    while (cycle < written + 9) @(negedge clk);
+    jump_to(cycle_start + 5200, jumped);
+    if (jumped != written + 11) fail("test set-up missed the step");
+    wait_cycles(2 * CHANGE_CYCLES + 200);
+    realign_time = cycle_start + floor_cycles(time_of(written + CHANGE_CYCLES) + REALIGN_LEAD_NS -
+                                              cycle_start, 10000) * 10000;
+    if (realign_time != cycle_start) fail("test set-up realigns to another cycle");
+    // Entry 0 of the realigned cycle is over, so entry 1 follows three steps later
+    k = written + 2 * CHANGE_CYCLES + 3;
+    if (time_of(k) < cycle_start + 6000) fail("test set-up leaves entry 0 due");
+    expect_quiet_then(jumped, k - 1, 1, k, "realignment behind a change");
+    expect_register(CONFIG_CHANGE_TIME, expected_change[31:0]);
+    set_control(1'b0, 1'b0);
+
+    // A change waits for a realignment that is computing, and takes t0 from the step that ends it
+    set_control(1'b1, 1'b0);
+    change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 10000,
+                change_at);
+    wait_switch(change_at, 2, 10000);
+    cycle_start = change_at + floor_cycles(longint'(time_ns) - change_at, 10000) * 10000;
+    while (longint'(time_ns) < cycle_start + 10000 + 7000) @(posedge clk);
+    cycle_start += 10000;
+    new_base = cycle_start + 5200 + 600;
+    write_register(ADMIN_BASE_TIME, new_base[31:0]);
+    write_register(ADMIN_BASE_TIME + 4, new_base[63:32]);
+    jump_to(cycle_start + 5200, jumped);
+    apb_access(1'b1, CONFIG_CHANGE, 32'd1, unused, error, written);
+    if (error) fail("CONFIG_CHANGE refused");
+    wait_cycles(2 * CHANGE_CYCLES + 10);
+    if (time_of(written) > new_base || time_of(jumped + CHANGE_CYCLES) <= new_base) begin
+      fail("test set-up does not put the base time between the write and the realignment");
+    end
+    // From t0 = T(jumped + 67) the base time is past, so X is one cycle later
+    expect_register(CONFIG_CHANGE_TIME, 32'(new_base + 10000));
+    k = jumped + 2 * CHANGE_CYCLES;
+    for (int other = 0; other < NUM_CLASSES; other++) begin
+      foreach (start_cycle[other][index]) begin
+        int step = start_cycle[other][index] - DECISION_LAG;
+        if (step >= written && step < k) fail($sformatf("class %0d started on step %0d", other,
+                                                         step));
+      end
+    end
+    set_control(1'b0, 1'b0);
+
+    // Both ask in one step: the change first, from the stepped time
+    set_control(1'b1, 1'b0);
+    change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 10000,
+                change_at);
+    wait_switch(change_at, 2, 10000);
+    cycle_start = change_at + floor_cycles(longint'(time_ns) - change_at, 10000) * 10000;
+    while (longint'(time_ns) < cycle_start + 10000 + 7000) @(posedge clk);
+    cycle_start += 10000;
+    new_base = cycle_start + 5200 - 500 - 14 * 7000;
+    write_register(ADMIN_BASE_TIME, new_base[31:0]);
+    write_register(ADMIN_BASE_TIME + 4, new_base[63:32]);
+    write_register(ADMIN_CYCLE_TIME, 32'd7000);
+    engine_collision = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = CONFIG_CHANGE;
+    pwdata = 32'd1;
+    @(negedge clk);
+    penable = 1'b1;
+    jump_ns = cycle_start + 5200 - longint'(time_ns);
+    @(negedge clk);
+    while (!pready) @(negedge clk);
+    if (pslverr) fail("CONFIG_CHANGE refused");
+    written = cycle;
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    wait_cycles(2 * CHANGE_CYCLES + 200);
+    if (!engine_collision) fail("test set-up missed the step of the write");
+    if (time_of(written) != cycle_start + 5200) fail("test set-up stepped at another cycle");
+    expected_change = time_of(written) + 7000 - (time_of(written) - new_base) % 7000;
+    expect_register(CONFIG_CHANGE_TIME, expected_change[31:0]);
+    k = written + 2 * CHANGE_CYCLES + 3;
+    if (time_of(k) < cycle_start + 6000) fail("test set-up leaves entry 0 due");
+    expect_quiet_then(written, k - 1, 1, k, "realignment in the step of the write");
+    set_control(1'b0, 1'b0);
+
+    for (int c = 0; c < 2; c++) source_enable[c] = 1'b0;
+    drain(150000);
+    check_all_sent();
+    check_counters();
+  endtask
+
   // MAIN
   initial begin
     time_ns = 64'd1_000_000;
@@ -1282,6 +1699,11 @@ module mlw_tas_tb;
       "tas_step_back_realign": step_back_realign();
       "tas_change_cancel": change_cancel();
       "tas_release_after_step": release_after_step();
+      "tas_open_across_entries": open_across_entries();
+      "tas_open_across_change": open_across_change();
+      "tas_busy_time": busy_time();
+      "tas_step_sizes": step_sizes();
+      "tas_engine_arbitration": engine_arbitration();
       default: fail("unknown test");
     endcase
     $display("%s: %0d express and %0d preemptable frames", test_name, starts_on_mac[0],
