@@ -8,7 +8,8 @@ building and testing the units found four more. The later changes to the read pa
 the free records and the admission engine were read the same way, by a reviewer who had only the
 requirements, the plan and the changed documents, and that reading found six more. The plans of
 the frame replication and elimination engine and the scheduled-traffic egress were read the same
-way, and that reading found nineteen more (rows 36 to 54). Each
+way, and that reading found nineteen more (rows 36 to 54). Building the scheduled-traffic egress's
+open-time table and shared remainder engine found three more (rows 55 to 57). Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -513,9 +514,9 @@ The reviewer also recomputed the budgets, and they hold:
      - time_ns steps back by 10 s. Entry ends are absolute times, so the running entry, which may
        close class 7 or every gate, is held for 10 s.
      - hang
-     - A step to before the start of the running cycle realigns as a forward step does, with the
-       same 67-cycle latency (see rows 52 to 54).
-     - Unit test tas_step_back_realign
+     - A step to before the start of the running entry realigns as a forward step does, with the
+       same 67-cycle computation (see rows 52 to 54).
+     - Unit tests tas_step_back_realign and tas_step_sizes
    * - 46
      - Preemption enabled, classes 2 and 3 preemptable and open in neighbouring entries. A maximum
        class-3 frame started 1 us before its gate closed needed no guard band and ran 15.6 us into
@@ -539,9 +540,10 @@ The reviewer also recomputed the budgets, and they hold:
        never sent, because each entry end counts as a gate close, while IEEE 802.1Q 8.6.8.4 checks
        against the next gate-close event of the queue.
      - requirement missed
-     - None yet. The specification states the limit, and the unit note describes the table of open
-       time after each entry and class, filled from the frozen admin list, that would remove it.
-     - not covered
+     - The open time runs on across every following entry in which the gate stays open, through
+       the cycle end and into a known list change. A table of the open time after each entry and
+       class is filled from the frozen admin list in the 64 cycles after CONFIG_CHANGE.
+     - Unit tests tas_open_across_entries and tas_open_across_change
    * - 49
      - While the schedule catches up after a forward time step, or on an entry shorter than three
        cycles, entries already over opened their gates for three cycles. A frame that needs no
@@ -570,23 +572,49 @@ The reviewer also recomputed the budgets, and they hold:
        keeps the stale entry (classes 0 to 6 open) until the next cycle start S*, 90 us later, so
        classes 0 to 6 send through the class-7 window.
      - minor
-     - A realignment ends the held entry at F, the start of the cycle that holds the time, so entry
-       0 of that cycle follows three steps later and the entries catch up. An entry already over
-       opens no gate.
-     - Unit test tas_step_back_realign
+     - A realignment starts entry 0 of the cycle that holds the time, and the entries catch up from
+       there. No gate opens while it waits or computes, and an entry already over opens none.
+     - Unit tests tas_step_back_realign and tas_time_steps
    * - 53
      - Two backward steps of 10 s within one cycle time. The held entry belongs to no cycle, so the
        second step starts no new realignment, and the schedule holds until S*, now 10 s ahead.
      - hang
-     - The held entry takes F as its cycle start, which is at or before the time, so a later step
-       back before F starts a new realignment.
-     - open
+     - A realignment ends with entry 0 of the cycle at F running, so a later step back before F,
+       which is before the running entry's start, starts a new realignment.
+     - Unit test tas_step_sizes
    * - 54
      - The list has run for 5 s from a base time set 2 s after its change, and time_ns steps back
        by 10 s, to 3 s before OPER_BASE_TIME. The realignment holds the running entry with its gates
        open until OPER_BASE_TIME, 3 s later.
      - hang
-     - Open. The specification states that the held entry waits for the base time. Extending the
-       lattice below the base time, with the same remainder engine on the reversed difference, would
-       remove it.
-     - open
+     - The lattice of cycles runs on below the base time. Before it the engine takes the remainder
+       of the reversed difference, so the realignment lands on a cycle before OPER_BASE_TIME and
+       nothing waits for the base time.
+     - Unit test tas_step_sizes
+   * - 55
+     - An express frame starts on an idle link in cycle n, and a preemptable frame on the shared
+       link is judged in cycle n+1. The block had already taken cycle n's fall of the busy time off
+       the new frame, so the second frame was admitted with 15.625 ns less busy time than the
+       reference model counts, and overran the gate by up to 5 ns.
+     - specification gap
+     - The specification says that the busy time in a start cycle has fallen for every earlier cycle
+       and not for that cycle. The block now lets the busy time fall before it adds the cycle's
+       starts.
+     - Unit test tas_busy_time and the checker's busy-time assertion
+   * - 56
+     - One remainder engine serves the change time and the realignment. A step back ten cycles
+       after a CONFIG_CHANGE write finds it busy, and a second engine for the realignment alone
+       costs another 64-bit shifter and 33-bit subtractor.
+     - minor
+     - One shared engine. A request that finds it busy waits for the computation to end, a change
+       goes first when both ask in one step, and a known change time is kept in its own registers.
+       The specification states the order and the longer stop on starts (up to 133 cycles).
+     - Unit test tas_engine_arbitration and the checker's engine assertions
+   * - 57
+     - The cycle time is 1 us. After a realignment to the cycle that held the time of its request,
+       entry 0's cycle was already over when it started 67 cycles later, so every restart realigned
+       again and no gate ever opened.
+     - hang
+     - A realignment aims at the cycle that holds its start time plus 1,024 ns, a little less than
+       the 67 cycles it takes, and starts entry 0 of that cycle at once.
+     - Unit test tas_step_sizes (its 1 us cycle)

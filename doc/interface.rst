@@ -719,7 +719,7 @@ The engine serves one computation at a time:
 * a switch ends a realignment that waits or computes.
 
 While the change is pending the block also fills the open-time table of the new list (see Guard
-band) in the 64 cycles after w, so the table is ready before X can be known. The running list keeps
+band), which is done before X can be known. The running list keeps
 running until the step that switches, which cuts its running entry and cycle at X. When X is already
 past at the switch, the new list catches up as described for steps.
 
