@@ -157,7 +157,7 @@ module mlw_tas_schedule
   assign engine_start = grant_change || grant_realign;
   assign engine_cancel = step_switch || !csr_gate_enable;
 
-  // The realignment works on the oper list and the change on the admin list
+  // ENGINE INPUTS
   time_ns_t engine_start_time;
   time_ns_t engine_base_time;
   interval_t engine_cycle_time;

@@ -432,25 +432,52 @@ module mlw_tas_tb;
 
   // APB
   // Driven and sampled at the falling edge, so the block's flops never race the testbench
+  // One process runs every transfer and the tests wait for it in the same time step. The transfer
+  // is then expanded once instead of at every call, which keeps the C++ of the tests small enough
+  // to compile quickly.
+  bit apb_request_write;
+  logic [15:0] apb_request_address;
+  logic [31:0] apb_request_data;
+  logic [31:0] apb_answer_data;
+  bit apb_answer_error;
+  int apb_answer_done;
+  int apb_requests = 0;
+  int apb_completions = 0;
+
+  initial begin
+    forever begin
+      wait (apb_requests != apb_completions);
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = apb_request_write;
+      paddr = apb_request_address;
+      pwdata = apb_request_data;
+      @(negedge clk);
+      penable = 1'b1;
+      @(negedge clk);
+      while (!pready) @(negedge clk);
+      apb_answer_data = prdata;
+      apb_answer_error = pslverr;
+      apb_answer_done = cycle;
+      @(posedge clk);
+      #1;
+      psel = 1'b0;
+      penable = 1'b0;
+      apb_completions++;
+    end
+  end
+
   task automatic apb_access(input bit write, input logic [15:0] address, input logic [31:0] data,
                             output logic [31:0] read_data, output bit error, output int done);
-    @(negedge clk);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = data;
-    @(negedge clk);
-    penable = 1'b1;
-    @(negedge clk);
-    while (!pready) @(negedge clk);
-    read_data = prdata;
-    error = pslverr;
-    done = cycle;
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    apb_request_write = write;
+    apb_request_address = address;
+    apb_request_data = data;
+    apb_requests++;
+    wait (apb_completions == apb_requests);
+    read_data = apb_answer_data;
+    error = apb_answer_error;
+    done = apb_answer_done;
   endtask
 
   task automatic write_register(logic [15:0] address, logic [31:0] data, bit expect_error = 1'b0);
@@ -1682,28 +1709,29 @@ module mlw_tas_tb;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tas_two_entry_list";
 
     reset_block();
+    // Each test runs in a fork of its own, which Verilator compiles as a coroutine of its own
     case (test_name)
-      "tas_two_entry_list": two_entry_list();
-      "tas_guard_band": guard_band();
-      "tas_last_entry_held": last_entry_held();
-      "tas_change_future": change_future();
-      "tas_change_past": change_past();
-      "tas_preemption": preemption();
-      "tas_time_steps": time_steps();
-      "tas_wrong_lengths": wrong_lengths();
-      "tas_one_beat_frames": one_beat_frames();
-      "tas_backpressure": backpressure();
-      "tas_registers": registers();
-      "tas_reset_traffic": reset_traffic();
-      "tas_hold_at_switch": hold_at_switch();
-      "tas_step_back_realign": step_back_realign();
-      "tas_change_cancel": change_cancel();
-      "tas_release_after_step": release_after_step();
-      "tas_open_across_entries": open_across_entries();
-      "tas_open_across_change": open_across_change();
-      "tas_busy_time": busy_time();
-      "tas_step_sizes": step_sizes();
-      "tas_engine_arbitration": engine_arbitration();
+      "tas_two_entry_list": fork two_entry_list(); join
+      "tas_guard_band": fork guard_band(); join
+      "tas_last_entry_held": fork last_entry_held(); join
+      "tas_change_future": fork change_future(); join
+      "tas_change_past": fork change_past(); join
+      "tas_preemption": fork preemption(); join
+      "tas_time_steps": fork time_steps(); join
+      "tas_wrong_lengths": fork wrong_lengths(); join
+      "tas_one_beat_frames": fork one_beat_frames(); join
+      "tas_backpressure": fork backpressure(); join
+      "tas_registers": fork registers(); join
+      "tas_reset_traffic": fork reset_traffic(); join
+      "tas_hold_at_switch": fork hold_at_switch(); join
+      "tas_step_back_realign": fork step_back_realign(); join
+      "tas_change_cancel": fork change_cancel(); join
+      "tas_release_after_step": fork release_after_step(); join
+      "tas_open_across_entries": fork open_across_entries(); join
+      "tas_open_across_change": fork open_across_change(); join
+      "tas_busy_time": fork busy_time(); join
+      "tas_step_sizes": fork step_sizes(); join
+      "tas_engine_arbitration": fork engine_arbitration(); join
       default: fail("unknown test");
     endcase
     $display("%s: %0d express and %0d preemptable frames", test_name, starts_on_mac[0],
