@@ -77,6 +77,7 @@ package mlw_tas_model_pkg;
     bit blackout;  // a change waits for its change time
     bit hold;
     bit next_hold;  // the next event is known and is a Set-And-Hold-MAC
+    bit over;  // the running entry has already ended
   } tas_step_t;
 
   // THE REFERENCE MODEL
@@ -177,7 +178,7 @@ package mlw_tas_model_pkg;
     endfunction
 
     function tas_step_t reset_step();
-      return '{1'b0, 0, class_mask, class_mask, TIME_NEVER, TIME_NEVER, 1'b0, 1'b0, 1'b0};
+      return '{1'b0, 0, class_mask, class_mask, TIME_NEVER, TIME_NEVER, 1'b0, 1'b0, 1'b0, 1'b0};
     endfunction
 
     // The step whose results decide cycle n
@@ -367,6 +368,7 @@ package mlw_tas_model_pkg;
         result.valid = 1'b1;
         result.index = index;
         result.gates = (t < entry_end) ? oper_list[index].gates : 0;
+        result.over = t >= entry_end;
         result.open_everywhere = class_mask;
         for (int i = 0; i < oper_length; i++) result.open_everywhere &= oper_list[i].gates;
         result.open_time = (entry_end > t) ? entry_end - t : 0;

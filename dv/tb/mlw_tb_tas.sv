@@ -242,6 +242,7 @@ module mlw_tb_tas
   longint cover_first_cycle_apb;
   longint cover_both_macs;  // express and preemptable frames on the wire together
   longint cover_length_mismatch;
+  longint cover_entry_over;  // a head waited while the running entry was already over
   longint frames_started;
   longint frames_delivered;
   longint bytes_delivered;
@@ -271,6 +272,7 @@ module mlw_tb_tas
       end
       if (model.preemptable(c) && model.hold_output(n) && model.gate_open(c, n)) cover_hold_blocked++;
       if (model.deciding(n).blackout) cover_blackout++;
+      if (model.deciding(n).valid && model.deciding(n).over && on_mac[m] == null) cover_entry_over++;
       if (on_mac[m] == null && model.eligible(c, f.stated_length, n)) expected_start[m] = c;
     end
     if (!model.preemption_enable && expected_start[EXPRESS] >= 0) expected_start[PREEMPTABLE] = -1;
@@ -323,6 +325,7 @@ module mlw_tb_tas
     f.preemptable = (m == PREEMPTABLE);
     on_mac[m] = f;
     receive_beat[m] = 0;
+    u_merge.expect_frame(m, f.length);
     frames_started++;
   endfunction
 
@@ -509,16 +512,49 @@ module mlw_tb_tas
   end
 
   // APB ACCESS
+  // One process runs every transfer and the tests wait for it, in the same time step as a direct
+  // call. The transfer task is then expanded once instead of at each access, which keeps the C++
+  // of the test process small enough to compile quickly.
+  bit apb_request_write;
+  int apb_request_addr;
+  int apb_request_data;
+  int apb_read_data;
+  bit apb_error;
+  longint apb_requests;
+  longint apb_completions;
+
+  initial begin
+    apb_requests = 0;
+    apb_completions = 0;
+    forever begin
+      wait (apb_requests != apb_completions);
+      u_apb.transfer(apb_request_write, apb_request_addr, apb_request_data, apb_read_data,
+                     apb_error);
+      apb_completions++;
+    end
+  end
+
+  task automatic apb_access(input bit write, input int addr, input int data, output int read_data,
+                            output bit error);
+    apb_request_write = write;
+    apb_request_addr = addr;
+    apb_request_data = data;
+    apb_requests++;
+    wait (apb_completions == apb_requests);
+    read_data = apb_read_data;
+    error = apb_error;
+  endtask
+
   task automatic read_register(input int addr, output int data);
     bit error;
-    u_apb.transfer(1'b0, addr, 0, data, error);
+    apb_access(1'b0, addr, 0, data, error);
     if (error) fail($sformatf("APB read of %04h returned PSLVERR", addr));
   endtask
 
   task automatic write_register(input int addr, input int data);
     bit error;
     int unused;
-    u_apb.transfer(1'b1, addr, data, unused, error);
+    apb_access(1'b1, addr, data, unused, error);
     if (error) fail($sformatf("APB write of %04h returned PSLVERR", addr));
   endtask
 
@@ -533,7 +569,7 @@ module mlw_tb_tas
   task automatic expect_error(input bit write, input int addr, input string name);
     int data;
     bit error;
-    u_apb.transfer(write, addr, 'h5A5A_5A5A, data, error);
+    apb_access(write, addr, 'h5A5A_5A5A, data, error);
     if (!error || (!write && data != 0)) begin
       fail($sformatf(
            "APB %s of %s (%04h): PSLVERR %0b data %08h, expected an error", write ? "write" : "read",
@@ -680,10 +716,17 @@ module mlw_tb_tas
     figure("list switches and realignments", $sformatf(
            "%0d and %0d", model.switches, model.realignments));
     figure("cover counts", $sformatf(
-           "guard band edge %0d, preemptable past guard band %0d, guard band wait %0d, hold blocking %0d, blackout %0d, both start %0d, both MACs busy %0d, length mismatch %0d, first-cycle beat %0d, first-cycle APB %0d",
+           "guard band edge %0d, preemptable past guard band %0d, guard band wait %0d, hold blocking %0d, blackout %0d, both start %0d, both MACs busy %0d, length mismatch %0d, first-cycle beat %0d, first-cycle APB %0d, entry over %0d",
            cover_guard_band_edge, cover_preemptable_no_guard, cover_guard_band_wait,
            cover_hold_blocked, cover_blackout, cover_both_start, cover_both_macs,
-           cover_length_mismatch, cover_first_cycle_beat, cover_first_cycle_apb));
+           cover_length_mismatch, cover_first_cycle_beat, cover_first_cycle_apb,
+           cover_entry_over));
+    figure("MAC merge cuts, for express and for hold", $sformatf(
+           "%0d and %0d", u_merge.preemptions, u_merge.hold_cuts));
+    figure("holds met in a fragment below 60 bytes and in the last 60 bytes", $sformatf(
+           "%0d and %0d", u_merge.hold_deferred, u_merge.hold_in_tail));
+    figure("longest express wait behind a preemptable fragment", $sformatf(
+           "%0d byte times", u_merge.longest_express_wait));
     $display("RESULT %s PASS", test_name);
     $finish;
   endtask
@@ -790,6 +833,7 @@ module mlw_tb_tas
   task automatic test_guard_band_edge();
     tas_entry_t list[$];
     longint open;
+    longint target;
     longint k;
     int length;
     gap_percent = 0;
@@ -800,15 +844,18 @@ module mlw_tb_tas
     change_list();
     wait_change_done();
     for (int i = 0; i < 80; i++) begin
+      // Wait for a random point of the window with the link idle, so that no frame is cut to
+      // the largest length and the busy time does not eat the aim
+      target = rng.range(3000, 16000);
       do begin
         @(posedge clk);
         void'(model.steps.last(k));
-      end while (!(model.steps[k].gates[0] && model.steps[k].open_time inside {[3000 : 17000]}));
+      end while (!(model.steps[k].gates[0] && model.steps[k].open_time inside {[3000 : target]} &&
+                   model.busy[EXPRESS] == 0));
 
-      // The source shows the frame two cycles on and the block decides on a step three before
-      open = model.steps[k].open_time - 16 * 2 + STEP_DELAY * 16;
+      // The first beat is offered so that the block decides on the step before step k
+      open = model.steps[k].open_time + 16;
       length = int'(open / 8) - WIRE_EXTRA_BYTES + rng.range(-4, 4);
-      if (length > 2048) length = 2048;
       void'(make_frame(0, length, length));
       while (frames_left() != 0) @(posedge clk);
       repeat (rng.range(0, 400)) @(posedge clk);
@@ -880,6 +927,121 @@ module mlw_tb_tas
       end
     end
     drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // A preemptable class needs no guard band while the next event is a hold, and only then
+  task automatic test_guard_band_exemption();
+    tas_entry_t list[$];
+    longint k;
+    tas_frame preemptable_frame;
+    tas_frame express_frame;
+    int target;
+    bit exempt;
+    gap_percent = 0;
+    list.push_back('{OP_SET_AND_RELEASE, 'h03, 6_000});
+    list.push_back('{OP_SET_AND_HOLD, 'h80, 2_000});
+    list.push_back('{OP_SET_AND_RELEASE, 'h03, 6_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h80, 2_000});
+    write_register(TAS_REG_FRAME_PREEMPTION, 'h01);
+    write_list(list, longint'(time_ns) + 10_000, 16_000);
+    write_register(TAS_REG_CONTROL, 3);
+    change_list();
+    wait_change_done();
+
+    // Round 0 offers before the hold, round 1 before a plain entry, round 2 before the hold
+    // with preemption off. Frames of 600 bytes fit a whole window but not the 3 us left.
+    for (int round = 0; round < 9; round++) begin
+      target = (round % 3 == 1) ? 2 : 0;
+      exempt = round % 3 == 0;
+      write_register(TAS_REG_CONTROL, (round % 3 == 2) ? 1 : 3);
+      do begin
+        @(posedge clk);
+        void'(model.steps.last(k));
+      end while (!(model.steps[k].valid && model.steps[k].index == target &&
+                   model.steps[k].open_time inside {[2_500 : 3_500]}));
+      preemptable_frame = make_frame(0, 600, 600);
+      express_frame = make_frame(1, 600, 600);
+      repeat (8) @(posedge clk);
+      if (preemptable_frame.started != exempt || express_frame.started) begin
+        fail($sformatf(
+             "round %0d: class 0 started %0b and class 1 started %0b with 3 us left before %s",
+             round, preemptable_frame.started, express_frame.started,
+             (target == 0) ? "a hold" : "a plain entry"));
+      end
+      while (frames_left() != 0) @(posedge clk);
+    end
+    require_cover("preemptable past guard band", cover_preemptable_no_guard);
+    require_cover("guard band wait", cover_guard_band_wait);
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // A 20 ns entry opens its gate for one step at most, and the entries passed while the schedule
+  // catches up after a step forward open none. Class 6 is open in every entry, so only the end of
+  // the running entry holds it back.
+  task automatic test_entry_over();
+    tas_entry_t list[$];
+    longint cycle_time = 0;
+    int length;
+    gap_percent = 0;
+    list.push_back('{OP_SET_GATE_STATES, 'h7F, 3_000});
+    list.push_back('{OP_SET_GATE_STATES, 'hC0, 20});
+    for (int i = 0; i < 5; i++) list.push_back('{OP_SET_GATE_STATES, 'h40 | (1 << i), 400});
+    list.push_back('{OP_SET_GATE_STATES, 'h40, 2_000});
+    foreach (list[i]) cycle_time += list[i].interval;
+    write_list(list, longint'(time_ns) + 10_000, cycle_time);
+    write_register(TAS_REG_CONTROL, 1);
+    change_list();
+    wait_change_done();
+    for (int round = 0; round < 24; round++) begin
+      for (int i = 0; i < 4; i++) void'(make_frame(6, 64, 64));
+      void'(make_frame(7, 64, 64));
+      length = rng.range(60, 300);
+      void'(make_frame(rng.range(0, 5), length, length));
+      repeat (rng.range(300, 900)) @(posedge clk);
+      u_time.step_time(rng.range(500, 4_000));
+    end
+    foreach (frames[i]) begin
+      if (frames[i].class_id == 7 && frames[i].started) begin
+        fail($sformatf("class 7 frame %0d started from its entry of 20 ns",
+                       frames[i].seq));
+      end
+    end
+    require_cover("entry over", cover_entry_over);
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // Holds that meet a preemptable fragment before its 60th byte, in the middle and in the last
+  // 60 bytes of the frame, with express frames cutting fragments as well
+  task automatic test_fragment_hold();
+    tas_entry_t list[$];
+    gap_percent = 0;
+    list.push_back('{OP_SET_AND_RELEASE, 'hFF, 4_000});
+    list.push_back('{OP_SET_AND_HOLD, 'h80, 1_000});
+    write_register(TAS_REG_FRAME_PREEMPTION, 'h7F);
+    write_register(TAS_REG_HOLD_ADVANCE, 150);
+    write_list(list, longint'(time_ns) + 10_000, 5_000);
+    write_register(TAS_REG_CONTROL, 3);
+    change_list();
+    wait_change_done();
+    for (int round = 0; round < 40; round++) begin
+      for (int i = 0; i < 6; i++) begin
+        int length = rng.range(100, 500);
+        void'(make_frame(rng.range(0, 6), length, length));
+      end
+      if (rng.chance(50)) void'(make_frame(7, 64, 64));
+      repeat (rng.range(400, 1_200)) @(posedge clk);
+    end
+    require_cover("hold before the 60th byte of a fragment", u_merge.hold_deferred);
+    require_cover("hold in the last 60 bytes of a frame", u_merge.hold_in_tail);
+    require_cover("fragment cut for a hold", u_merge.hold_cuts);
+    require_cover("fragment cut for an express frame", u_merge.preemptions);
+    drain(200_000);
     check_counters();
     finish_test();
   endtask
@@ -1003,17 +1165,22 @@ module mlw_tb_tas
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
+    // Each test runs in a fork of its own, which Verilator compiles as a separate coroutine. One
+    // coroutine holding every test took most of the build time of this folder.
     case (test)
-      "random_lists": test_random_lists(4, 0, 1'b0);
-      "random_preemption": test_random_lists(4, 20, 1'b1);
-      "list_change": test_list_change();
-      "hold_release": test_hold_release();
-      "time_steps": test_time_steps();
-      "double_step_back": test_double_step_back();
-      "guard_band_edge": test_guard_band_edge();
-      "length_mismatch": test_length_mismatch();
-      "reset_traffic": test_reset_traffic();
-      "registers": test_registers();
+      "random_lists": fork test_random_lists(4, 0, 1'b0); join
+      "random_preemption": fork test_random_lists(4, 20, 1'b1); join
+      "list_change": fork test_list_change(); join
+      "hold_release": fork test_hold_release(); join
+      "time_steps": fork test_time_steps(); join
+      "double_step_back": fork test_double_step_back(); join
+      "guard_band_edge": fork test_guard_band_edge(); join
+      "length_mismatch": fork test_length_mismatch(); join
+      "guard_band_exemption": fork test_guard_band_exemption(); join
+      "entry_over": fork test_entry_over(); join
+      "fragment_hold": fork test_fragment_hold(); join
+      "reset_traffic": fork test_reset_traffic(); join
+      "registers": fork test_registers(); join
       default: fail($sformatf("no test named %s", test));
     endcase
   end
