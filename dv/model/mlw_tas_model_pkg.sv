@@ -35,6 +35,7 @@ package mlw_tas_model_pkg;
   localparam int CHANGE_STEPS = 67;  // from the CONFIG_CHANGE write to the step that knows X
   localparam longint OPEN_UNLIMITED = 131_071;  // an open time this long admits every frame
   localparam longint CYCLE_EIGHTHS = 125;  // one clock cycle in eighths of a nanosecond
+  localparam longint REALIGN_LEAD = 1_024;  // a realignment aims at the cycle of T(s) plus this
 
   typedef enum int {
     OP_SET_GATE_STATES = 0,
@@ -60,10 +61,11 @@ package mlw_tas_model_pkg;
     return (r == 0) ? t : t + (cycle_time - r);
   endfunction
 
-  // Last B + j x C at or before t, or B when t is before it
+  // Last B + j x C at or before t, for any whole j
   function automatic longint cycle_start_before(longint base, longint cycle_time, longint t);
-    if (base >= t) return base;
-    return t - (t - base) % cycle_time;
+    longint r = (t - base) % cycle_time;
+    if (r < 0) r += cycle_time;
+    return t - r;
   endfunction
 
   // What one step leaves for the cycles that it decides
@@ -71,14 +73,71 @@ package mlw_tas_model_pkg;
     bit valid;  // an oper list after the step
     int index;
     int unsigned gates;
-    int unsigned open_everywhere;  // classes open in every entry of the oper list
-    longint open_time;  // to the entry end or a known change time
-    longint change_open_time;  // to a known change time
+    longint open_time[TAS_MAX_CLASSES];  // until the class's gate next closes, counted across entries
     bit blackout;  // a change waits for its change time
     bit hold;
     bit next_hold;  // the next event is known and is a Set-And-Hold-MAC
     bit over;  // the running entry has already ended
+    bit realigning;  // a realignment waits for the engine or computes
+    longint entry_left;  // to the end of the running entry
+    longint cycle_left;  // to the end of the running cycle
+    longint change_left;  // to a known change time
+    longint step_time;  // T(k)
+    longint cycle_start;
   } tas_step_t;
+
+  // Where each entry of a list runs in its cycle, and the open time that follows it per class
+  class mlw_tas_list_times;
+    int last;  // the entry that ends at the cycle end
+    longint duration[];
+    longint open_after[];  // from the end of entry i until the gate of class c closes, at i x 8 + c
+    int unsigned open_always;  // classes open in every entry that runs
+
+    function new(tas_entry_t list[], int length, longint cycle_time, int classes);
+      longint start = 0;
+      duration = new[list.size()];
+      open_after = new[TAS_MAX_CLASSES * list.size()];
+      last = length - 1;
+      for (int i = 0; i < length; i++) begin
+        longint finish = start + list[i].interval;
+        if (i == length - 1 || finish >= cycle_time) begin
+          duration[i] = cycle_time - start;
+          last = i;
+          break;
+        end
+        duration[i] = finish - start;
+        start = finish;
+      end
+      open_always = (1 << classes) - 1;
+      for (int i = 0; i <= last; i++) open_always &= list[i].gates;
+      for (int i = 0; i <= last; i++) begin
+        for (int c = 0; c < classes; c++) begin
+          longint sum = 0;
+          int j = following(i);
+          if (open_always[c]) begin
+            open_after[TAS_MAX_CLASSES*i+c] = TIME_NEVER;
+            continue;
+          end
+          while (list[j].gates[c]) begin
+            sum += duration[j];
+            j = following(j);
+          end
+          open_after[TAS_MAX_CLASSES*i+c] = sum;
+        end
+      end
+    endfunction
+
+    function int following(int i);
+      return (i == last) ? 0 : i + 1;
+    endfunction
+
+    // From the start of entry 0 until the gate of class c closes
+    function longint open_from_start(tas_entry_t list[], int c);
+      if (open_always[c]) return TIME_NEVER;
+      if (!list[0].gates[c]) return 0;
+      return duration[0] + open_after[c];
+    endfunction
+  endclass
 
   // THE REFERENCE MODEL
   class mlw_tas_model;
@@ -103,23 +162,32 @@ package mlw_tas_model_pkg;
 
     // List change
     bit change_pending;
+    bit change_waiting;  // for the engine
     bit change_known;
     longint change_known_step;
     longint change_time;
-    longint change_time_register;
     longint change_time_visible;  // cycle from which CONFIG_CHANGE_TIME reads change_time
+    mlw_tas_list_times admin_times;
 
     // Running schedule
     bit oper_valid;
     int index;
+    longint entry_start;
     longint entry_end;
     longint cycle_start;
     longint cycle_end;
     longint start_step;
-    bit realigning;
+    mlw_tas_list_times oper_times;
+    bit hold;
+
+    // Realignment and the shared remainder engine
+    bit realign_waiting;
+    bit realign_computing;
     longint realign_step;
     longint realign_start;
-    bit hold;
+    longint engine_free_step;  // first step in which the engine can be taken
+    longint change_request_step;
+    longint realign_request_step;
 
     // Wire time owed per link, in eighths of a nanosecond
     longint busy[2];
@@ -136,6 +204,8 @@ package mlw_tas_model_pkg;
     // Figures
     longint switches;
     longint realignments;
+    longint change_engine_waits;  // changes that found the engine taken
+    longint realign_engine_waits;
 
     function new(int classes, int depth);
       num_classes = classes;
@@ -161,12 +231,14 @@ package mlw_tas_model_pkg;
       foreach (admin_list[i]) admin_list[i] = '{OP_SET_GATE_STATES, 0, 0};
       foreach (oper_list[i]) oper_list[i] = '{OP_SET_GATE_STATES, 0, 0};
       change_pending = 1'b0;
+      change_waiting = 1'b0;
       change_known = 1'b0;
       change_time = 0;
-      change_time_register = 0;
       change_time_visible = 0;
       oper_valid = 1'b0;
-      realigning = 1'b0;
+      realign_waiting = 1'b0;
+      realign_computing = 1'b0;
+      engine_free_step = 0;
       hold = 1'b0;
       busy = '{0, 0};
       steps.delete();
@@ -178,7 +250,22 @@ package mlw_tas_model_pkg;
     endfunction
 
     function tas_step_t reset_step();
-      return '{1'b0, 0, class_mask, class_mask, TIME_NEVER, TIME_NEVER, 1'b0, 1'b0, 1'b0, 1'b0};
+      tas_step_t result;
+      result.valid = 1'b0;
+      result.index = 0;
+      result.gates = class_mask;
+      foreach (result.open_time[c]) result.open_time[c] = TIME_NEVER;
+      result.blackout = 1'b0;
+      result.hold = 1'b0;
+      result.next_hold = 1'b0;
+      result.over = 1'b0;
+      result.realigning = 1'b0;
+      result.entry_left = TIME_NEVER;
+      result.cycle_left = TIME_NEVER;
+      result.change_left = TIME_NEVER;
+      result.step_time = 0;
+      result.cycle_start = 0;
+      return result;
     endfunction
 
     // The step whose results decide cycle n
@@ -219,7 +306,10 @@ package mlw_tas_model_pkg;
         if (!gate_enable) begin
           oper_valid = 1'b0;
           change_pending = 1'b0;
-          realigning = 1'b0;
+          change_waiting = 1'b0;
+          realign_waiting = 1'b0;
+          realign_computing = 1'b0;
+          engine_free_step = 0;
           hold = 1'b0;
         end
       end else if (addr == TAS_REG_FRAME_PREEMPTION) begin
@@ -229,11 +319,13 @@ package mlw_tas_model_pkg;
       end else if (addr == TAS_REG_RELEASE_ADVANCE) begin
         release_advance = longint'(data);
       end else if (addr == TAS_REG_CONFIG_CHANGE && data[0]) begin
+        // The step on T(w) gives the change the engine, or leaves it waiting
         change_pending = 1'b1;
+        change_waiting = 1'b1;
+        change_request_step = w;
         change_known = 1'b0;
-        change_known_step = w + CHANGE_STEPS;
-        change_time = cycle_start_after(admin_base_time, admin_cycle_time, t0);
-        change_time_visible = w + CHANGE_STEPS + 1;
+        change_time_visible = TIME_NEVER;
+        admin_times = new(admin_list, admin_length, admin_cycle_time, num_classes);
       end else if (addr == TAS_REG_ADMIN_BASE_TIME) begin
         admin_base_time[31:0] = data;
       end else if (addr == TAS_REG_ADMIN_BASE_TIME + 4) begin
@@ -276,15 +368,51 @@ package mlw_tas_model_pkg;
       index = 0;
       cycle_start = start;
       cycle_end = start + oper_cycle_time;
+      entry_start = start;
       entry_end = end_of(0, start);
       start_step = k;
     endfunction
 
-    function void start_realignment(longint k, longint t);
-      realigning = 1'b1;
-      realign_step = k + CHANGE_STEPS;
-      realign_start = cycle_start_before(oper_base_time, oper_cycle_time, t);
-      realignments++;
+    function bit realigning();
+      return realign_waiting || realign_computing;
+    endfunction
+
+    // The change asks first, so a realignment that asks in the same step waits
+    function void serve_engine(longint k, longint t);
+      if (change_waiting && k >= engine_free_step) begin
+        if (k > change_request_step) change_engine_waits++;
+        change_waiting = 1'b0;
+        change_time = cycle_start_after(admin_base_time, admin_cycle_time, t);
+        change_known_step = k + CHANGE_STEPS;
+        change_time_visible = k + CHANGE_STEPS + 1;
+        engine_free_step = k + CHANGE_STEPS;
+      end
+      if (realign_waiting && k >= engine_free_step) begin
+        if (k > realign_request_step) realign_engine_waits++;
+        realign_waiting = 1'b0;
+        realign_computing = 1'b1;
+        realign_step = k + CHANGE_STEPS;
+        realign_start = cycle_start_before(oper_base_time, oper_cycle_time, t + REALIGN_LEAD);
+        engine_free_step = k + CHANGE_STEPS;
+        realignments++;
+      end
+    endfunction
+
+    // Time from T(k) until the gate of class c closes, while it is open
+    function longint open_time(int c, longint t);
+      longint running = TIME_NEVER;
+      longint open;
+      if (oper_valid && !oper_times.open_always[c]) begin
+        running = entry_end - t + oper_times.open_after[TAS_MAX_CLASSES*index+c];
+      end
+      open = running;
+      if (change_pending && change_known && change_time - t <= running) begin
+        longint after = admin_times.open_from_start(admin_list, c);
+        open = (after == TIME_NEVER) ? TIME_NEVER : change_time - t + after;
+      end
+      if (open < 0) return 0;
+      if (open >= OPEN_UNLIMITED) return TIME_NEVER;
+      return open;
     endfunction
 
     // The step on T(k), after the register writes that completed in cycle k
@@ -295,39 +423,46 @@ package mlw_tas_model_pkg;
       tas_operation_e next_operation;
       longint next_time;
       now = t;
-      if (change_pending && !change_known && k >= change_known_step) change_known = 1'b1;
+      if (change_pending && !change_waiting && !change_known && k >= change_known_step) begin
+        change_known = 1'b1;
+      end
 
-      // Switch, advance or realignment, at most one
+      // Switch, advance, realignment or realignment done, at most one
       if (change_pending && change_known && t >= change_time) begin
         oper_base_time = admin_base_time;
         oper_cycle_time = admin_cycle_time;
         oper_length = admin_length;
         foreach (admin_list[i]) oper_list[i] = admin_list[i];
+        oper_times = admin_times;
         oper_valid = 1'b1;
         change_pending = 1'b0;
-        realigning = 1'b0;
+        if (realign_computing) engine_free_step = k;
+        realign_waiting = 1'b0;
+        realign_computing = 1'b0;
         start_cycle(change_time, k);
         switched = 1'b1;
         switches++;
-      end else if (oper_valid && !realigning && t >= entry_end && k - start_step >= ENTRY_STEPS) begin
+      end else if (oper_valid && realign_computing && k >= realign_step) begin
+        realign_computing = 1'b0;
+        start_cycle(realign_start, k);
+      end else if (oper_valid && !realigning() && t >= entry_end && k - start_step >= ENTRY_STEPS)
+          begin
         if (next_index() != 0) begin
           index++;
-          entry_end = end_of(index, entry_end);
+          entry_start = entry_end;
+          entry_end = end_of(index, entry_start);
           start_step = k;
         end else if (t >= entry_end + oper_cycle_time) begin
-          start_realignment(k, t);
+          realign_waiting = 1'b1;
+          realign_request_step = k;
         end else begin
           start_cycle(entry_end, k);
         end
-      end else if (oper_valid && !realigning && t < cycle_start) begin
-        start_realignment(k, t);
-      end else if (oper_valid && realigning && k >= realign_step) begin
-        entry_end = realign_start;
-        cycle_start = realign_start;
-        cycle_end = realign_start;
-        start_step = k;
-        realigning = 1'b0;
+      end else if (oper_valid && !realigning() && t < entry_start) begin
+        realign_waiting = 1'b1;
+        realign_request_step = k;
       end
+      serve_engine(k, t);
 
       // The next event: the new list at a known X first, else the next entry once it is known
       if (change_pending && change_known && (!oper_valid || change_time <= entry_end)) begin
@@ -361,18 +496,18 @@ package mlw_tas_model_pkg;
       result = reset_step();
       result.blackout = change_pending && !change_known;
       result.next_hold = next_known && next_operation == OP_SET_AND_HOLD;
-      if (change_pending && change_known) begin
-        result.change_open_time = (change_time > t) ? change_time - t : 0;
-      end
+      result.realigning = realigning();
+      result.step_time = t;
+      result.cycle_start = cycle_start;
+      for (int c = 0; c < num_classes; c++) result.open_time[c] = open_time(c, t);
+      if (change_pending && change_known) result.change_left = change_time - t;
       if (oper_valid) begin
         result.valid = 1'b1;
         result.index = index;
-        result.gates = (t < entry_end) ? oper_list[index].gates : 0;
         result.over = t >= entry_end;
-        result.open_everywhere = class_mask;
-        for (int i = 0; i < oper_length; i++) result.open_everywhere &= oper_list[i].gates;
-        result.open_time = (entry_end > t) ? entry_end - t : 0;
-        if (result.change_open_time < result.open_time) result.open_time = result.change_open_time;
+        result.entry_left = entry_end - t;
+        result.cycle_left = cycle_end - t;
+        result.gates = (t < entry_end && !realigning()) ? oper_list[index].gates : 0;
         result.hold = hold;
       end
       steps[k] = result;
@@ -408,11 +543,10 @@ package mlw_tas_model_pkg;
 
     function bit guard_band_admits(int c, int length, longint n);
       tas_step_t s = deciding(n);
-      longint open = s.open_everywhere[c] ? s.change_open_time : s.open_time;
       int m = preemptable(c) ? 1 : 0;
       if (preemptable(c) && preemption_enable && s.next_hold) return 1'b1;
-      if (open >= OPEN_UNLIMITED) return 1'b1;
-      return wire_time_ns(length) + busy_ns(m) <= open;
+      if (s.open_time[c] >= OPEN_UNLIMITED) return 1'b1;
+      return wire_time_ns(length) + busy_ns(m) <= s.open_time[c];
     endfunction
 
     function bit gate_open(int c, longint n);

@@ -12,6 +12,8 @@ module mlw_tb_tas
   localparam int EXPRESS = 0;
   localparam int PREEMPTABLE = 1;
   localparam int STREAMS = NUM_CLASSES + 2;  // stream checker ports, the MACs after the classes
+  localparam int SETTLE_CYCLES = 136;  // a step settles within this plus 6 per oper entry
+  localparam int SETTLE_PER_ENTRY = 6;
 
   // FRAMES
   class tas_frame;
@@ -26,6 +28,14 @@ module mlw_tb_tas
     bit started;
     bit delivered;
     bit cut;
+  endclass
+
+  // Frame content is formed through a class, because Verilator expands a module function at every
+  // call of an unrolled loop and the per-cycle code then takes long to compile
+  class tas_payload;
+    static function logic [63:0] beat(int c, int seq, int length, int index);
+      return beat_data(c, seq, length, index);
+    endfunction
   endclass
 
   // CLOCK, RESET AND TIME
@@ -55,6 +65,7 @@ module mlw_tb_tas
 
   mlw_tas_time_source u_time (
     .clk(clk),
+    .cycle(cycle),
     .start_time(start_time),
     .time_ns(time_ns)
   );
@@ -243,6 +254,13 @@ module mlw_tb_tas
   longint cover_both_macs;  // express and preemptable frames on the wire together
   longint cover_length_mismatch;
   longint cover_entry_over;  // a head waited while the running entry was already over
+  longint cover_across_entries;  // a guarded frame started that runs past its entry's end
+  longint cover_across_wrap;  // the same past the cycle end
+  longint cover_across_change;  // the same past a known change time
+  longint steps_settled;
+  longint busy_admitted;
+  longint busy_refused;
+  longint armed_step;  // a step of time_ns for the schedule step of the next CONFIG_CHANGE write
   longint frames_started;
   longint frames_delivered;
   longint bytes_delivered;
@@ -283,11 +301,15 @@ module mlw_tb_tas
 
   function automatic void cover_start(int m, int c, longint n);
     tas_step_t s = model.deciding(n);
-    longint spare = s.open_time - wire_time_ns(offered[c].stated_length) - model.busy_ns(m);
+    longint need = wire_time_ns(offered[c].stated_length) + model.busy_ns(m);
+    longint spare = s.open_time[c] - need;
     bit guarded = !(m == PREEMPTABLE && model.preemption_enable && s.next_hold);
-    if (s.valid && !s.open_everywhere[c] && s.open_time < OPEN_UNLIMITED) begin
+    if (s.open_time[c] < OPEN_UNLIMITED) begin
       if (guarded && spare <= 64) cover_guard_band_edge++;
       if (!guarded && spare < 0) cover_preemptable_no_guard++;
+      if (guarded && s.valid && need > s.entry_left) cover_across_entries++;
+      if (guarded && s.valid && need > s.cycle_left) cover_across_wrap++;
+      if (guarded && need > s.change_left) cover_across_change++;
     end
   endfunction
 
@@ -307,8 +329,8 @@ module mlw_tb_tas
         end
         continue;
       end
-      if (!m_axis_tvalid[m] || m_axis_tdata[m] != beat_data(c, offered[c].seq, offered[c].length, 0
-          )) begin
+      if (!m_axis_tvalid[m] ||
+          m_axis_tdata[m] != tas_payload::beat(c, offered[c].seq, offered[c].length, 0)) begin
         fail($sformatf(
              "%s MAC: class %0d frame %0d (%0d bytes) was due to start at cycle %0d (time %0d ns), tvalid %0b tdata %016h",
              mac_name(m), c, offered[c].seq, offered[c].stated_length, n - 1, model.now,
@@ -347,6 +369,7 @@ module mlw_tb_tas
   function automatic void mac_beat(int m, logic [63:0] data, logic [7:0] keep, logic last);
     tas_frame f = on_mac[m];
     int bytes;
+    logic [63:0] sent;
     if (f == null) fail($sformatf("%s MAC: beat taken at cycle %0d with no frame in progress",
                                   mac_name(m), cycle));
     bytes = f.length - 8 * receive_beat[m];
@@ -355,11 +378,11 @@ module mlw_tb_tas
            "class %0d frame %0d beat %0d: tkeep %02h tlast %0b, %0d bytes long", f.class_id, f.seq,
            receive_beat[m], keep, last, f.length));
     end
+    sent = tas_payload::beat(f.class_id, f.seq, f.length, receive_beat[m]);
     for (int i = 0; i < 8; i++) begin
-      logic [7:0] sent = payload_byte(f.class_id, f.seq, f.length, 8 * receive_beat[m] + i);
-      if (keep[i] && data[8*i+:8] != sent) begin
+      if (keep[i] && data[8*i+:8] != sent[8*i+:8]) begin
         fail($sformatf("class %0d frame %0d beat %0d byte %0d: %02h, sent %02h", f.class_id, f.seq,
-                       receive_beat[m], i, data[8*i+:8], sent));
+                       receive_beat[m], i, data[8*i+:8], sent[8*i+:8]));
       end
     end
     receive_beat[m]++;
@@ -402,7 +425,7 @@ module mlw_tb_tas
       return;
     end
     s_axis_tvalid[c] <= 1'b1;
-    s_axis_tdata[c] <= beat_data(c, f.seq, f.length, offered_beat[c]);
+    s_axis_tdata[c] <= tas_payload::beat(c, f.seq, f.length, offered_beat[c]);
     s_axis_tkeep[c] <= beat_keep(f.length, offered_beat[c]);
     s_axis_tlast[c] <= 8 * (offered_beat[c] + 1) >= f.length;
 
@@ -475,6 +498,14 @@ module mlw_tb_tas
 
     apb_monitor(n);
     model.step(n, longint'(time_ns));
+
+    // The write completes two cycles after its setup phase, so the step is planned for the edge
+    // before it and lands in the same schedule step as the write
+    if (armed_step != 0 && psel && !penable && pwrite && (int'(paddr) & 'hFFFC) == TAS_REG_CONFIG_CHANGE)
+        begin
+      u_time.step_at(n + 1, armed_step);
+      armed_step = 0;
+    end
   endfunction
 
   function automatic void apb_monitor(longint n);
@@ -510,6 +541,65 @@ module mlw_tb_tas
   always @(posedge clk) begin
     if (cycle > watchdog_limit) fail($sformatf("watchdog expired at cycle %0d", cycle));
   end
+
+  // TIME STEPS
+  // The entry of the oper list that holds time t on the lattice of its cycles
+  function automatic int lattice_entry(longint t);
+    longint offset = t - cycle_start_before(model.oper_base_time, model.oper_cycle_time, t);
+    for (int i = 0; i < model.oper_times.last; i++) begin
+      if (offset < model.oper_times.duration[i]) return i;
+      offset -= model.oper_times.duration[i];
+    end
+    return model.oper_times.last;
+  endfunction
+
+  // Apply a step now and return the first cycle whose time holds it
+  task automatic apply_step(longint delta, output longint step_cycle);
+    u_time.step_time(delta);
+    repeat (3) @(posedge clk);
+    step_cycle = u_time.last_step_cycle;
+  endtask
+
+  task automatic apply_landing(longint t, output longint step_cycle);
+    u_time.step_to(t);
+    repeat (3) @(posedge clk);
+    step_cycle = u_time.last_step_cycle;
+  endtask
+
+  // Within the settle bound of a step seen at step_cycle, or of a switch after it, the step three
+  // cycles before the bound must run the entry that holds its time, and STATUS must show it
+  task automatic check_settled(longint step_cycle, string what);
+    longint switches = model.switches;
+    longint deadline = step_cycle + SETTLE_CYCLES + SETTLE_PER_ENTRY * model.oper_length;
+    tas_step_t s;
+    int status;
+    int first;
+    int last;
+    while (cycle < deadline) begin
+      @(posedge clk);
+      if (model.switches != switches) begin
+        switches = model.switches;
+        deadline = cycle + SETTLE_CYCLES + SETTLE_PER_ENTRY * model.oper_length;
+      end
+    end
+    s = model.steps[deadline-STEP_DELAY];
+    if (!s.valid || s.realigning || s.index != lattice_entry(s.step_time) ||
+        s.cycle_start != cycle_start_before(model.oper_base_time, model.oper_cycle_time, s.step_time)) begin
+      fail($sformatf(
+           "%s: at cycle %0d (time %0d ns) the model runs entry %0d of the cycle at %0d%s, the time is in entry %0d of the cycle at %0d",
+           what, deadline - STEP_DELAY, s.step_time, s.index, s.cycle_start,
+           s.realigning ? " and realigns" : "", lattice_entry(s.step_time),
+           cycle_start_before(model.oper_base_time, model.oper_cycle_time, s.step_time)));
+    end
+    first = lattice_entry(longint'(time_ns) - 100);
+    read_register(TAS_REG_STATUS, status);
+    last = lattice_entry(longint'(time_ns));
+    if (!status[0] || !(status[15:8] inside {first, last})) begin
+      fail($sformatf("%s: STATUS %08h at cycle %0d, the time is in entry %0d", what, status,
+                     cycle, last));
+    end
+    steps_settled++;
+  endtask
 
   // APB ACCESS
   // One process runs every transfer and the tests wait for it, in the same time step as a direct
@@ -716,11 +806,11 @@ module mlw_tb_tas
     figure("list switches and realignments", $sformatf(
            "%0d and %0d", model.switches, model.realignments));
     figure("cover counts", $sformatf(
-           "guard band edge %0d, preemptable past guard band %0d, guard band wait %0d, hold blocking %0d, blackout %0d, both start %0d, both MACs busy %0d, length mismatch %0d, first-cycle beat %0d, first-cycle APB %0d, entry over %0d",
+           "guard band edge %0d, preemptable past guard band %0d, guard band wait %0d, hold blocking %0d, blackout %0d, both start %0d, both MACs busy %0d, length mismatch %0d, first-cycle beat %0d, first-cycle APB %0d, entry over %0d, across entries %0d, across the wrap %0d, across a change %0d",
            cover_guard_band_edge, cover_preemptable_no_guard, cover_guard_band_wait,
            cover_hold_blocked, cover_blackout, cover_both_start, cover_both_macs,
            cover_length_mismatch, cover_first_cycle_beat, cover_first_cycle_apb,
-           cover_entry_over));
+           cover_entry_over, cover_across_entries, cover_across_wrap, cover_across_change));
     figure("MAC merge cuts, for express and for hold", $sformatf(
            "%0d and %0d", u_merge.preemptions, u_merge.hold_cuts));
     figure("holds met in a fragment below 60 bytes and in the last 60 bytes", $sformatf(
@@ -850,11 +940,11 @@ module mlw_tb_tas
       do begin
         @(posedge clk);
         void'(model.steps.last(k));
-      end while (!(model.steps[k].gates[0] && model.steps[k].open_time inside {[3000 : target]} &&
+      end while (!(model.steps[k].gates[0] && model.steps[k].open_time[0] inside {[3000 : target]} &&
                    model.busy[EXPRESS] == 0));
 
       // The first beat is offered so that the block decides on the step before step k
-      open = model.steps[k].open_time + 16;
+      open = model.steps[k].open_time[0] + 16;
       length = int'(open / 8) - WIRE_EXTRA_BYTES + rng.range(-4, 4);
       void'(make_frame(0, length, length));
       while (frames_left() != 0) @(posedge clk);
@@ -903,9 +993,10 @@ module mlw_tb_tas
     change_list();
     wait_change_done();
 
-    // The first realignment finishes at most 47 cycles after the second step, the second one 70
-    // cycles after that, and the class 7 window then comes within one cycle time.
-    limit = 47 + 70 + 3 * list.size() + (cycle_time * 8 + 124) / 125 + 8;
+    // The schedule settles within the bound of a single step, because the first realignment holds
+    // the engine for at most 47 cycles after the second step. The class 7 window then comes within
+    // one cycle time.
+    limit = SETTLE_CYCLES + SETTLE_PER_ENTRY * list.size() + (cycle_time * 8 + 124) / 125 + 8;
     for (int round = 0; round < 8; round++) begin
       repeat (rng.range(200, 1500)) @(posedge clk);
       for (int c = 0; c < NUM_CLASSES - 1; c++) begin
@@ -960,7 +1051,7 @@ module mlw_tb_tas
         @(posedge clk);
         void'(model.steps.last(k));
       end while (!(model.steps[k].valid && model.steps[k].index == target &&
-                   model.steps[k].open_time inside {[2_500 : 3_500]}));
+                   model.steps[k].open_time[0] inside {[2_500 : 3_500]}));
       preemptable_frame = make_frame(0, 600, 600);
       express_frame = make_frame(1, 600, 600);
       repeat (8) @(posedge clk);
@@ -1046,6 +1137,240 @@ module mlw_tb_tas
     finish_test();
   endtask
 
+  // Steps of one clock cycle, one cycle time and ten cycle times, forward and back: in the middle
+  // of the list, at and around its base time, and while a change is pending, computing or waiting
+  // for the engine. Every step must settle within the bound.
+  task automatic test_step_sizes();
+    tas_entry_t list[$];
+    longint cycle_time = 8_000;
+    longint base;
+    longint sizes[3];
+    longint step_cycle;
+    gap_percent = 10;
+    list.push_back('{OP_SET_GATE_STATES, 'h81, 2_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h42, 1_500});
+    list.push_back('{OP_SET_GATE_STATES, 'h24, 2_500});
+    list.push_back('{OP_SET_GATE_STATES, 'h18, 2_000});
+    sizes = '{16, cycle_time, 10 * cycle_time};
+    base = longint'(time_ns) + 20_000;
+    write_list(list, base, cycle_time);
+    write_register(TAS_REG_CONTROL, 1);
+    change_list();
+    wait_change_done();
+    add_frames(100, 0);
+
+    for (int size = 0; size < 3; size++) begin
+      for (int direction = -1; direction <= 1; direction += 2) begin
+        longint delta = direction * sizes[size];
+        string name = $sformatf("step of %0d ns", delta);
+
+        // In the middle of the list
+        repeat (rng.range(200, 2_000)) @(posedge clk);
+        apply_step(delta, step_cycle);
+        check_settled(step_cycle, {name, " in the list"});
+
+        // Onto the base time and just around it, then the step from there
+        for (int offset = -16; offset <= 16; offset += 16) begin
+          apply_landing(base + offset, step_cycle);
+          check_settled(step_cycle, $sformatf("landing %0d ns from the base time", offset));
+        end
+        apply_landing(base, step_cycle);
+        repeat (2) @(posedge clk);
+        apply_step(delta, step_cycle);
+        check_settled(step_cycle, {name, " at the base time"});
+
+        // While a change computes its change time, so the realignment waits for the engine
+        base = longint'(time_ns) + 4 * cycle_time + rng.range(0, 3_000);
+        write_list(list, base, cycle_time);
+        write_register(TAS_REG_CONFIG_CHANGE, 1);
+        repeat (rng.range(5, 50)) @(posedge clk);
+        apply_step(delta, step_cycle);
+        check_settled(step_cycle, {name, " while a change computes"});
+        wait_change_done();
+        add_frames(20, 0);
+
+        // With the change time known and ahead
+        base = longint'(time_ns) + 6 * cycle_time + rng.range(0, 3_000);
+        write_list(list, base, cycle_time);
+        change_list();
+        apply_step(delta, step_cycle);
+        check_settled(step_cycle, {name, " with a change time known"});
+        wait_change_done();
+
+        // A change written while a realignment computes waits for the engine
+        if (direction < 0) begin
+          apply_step(-cycle_time, step_cycle);
+          base = longint'(time_ns) + 3 * cycle_time;
+          write_list(list, base, cycle_time);
+          change_list();
+          check_settled(step_cycle, "a change during a realignment");
+          wait_change_done();
+        end
+
+        // A change and a realignment asking in the same step, where the change goes first
+        armed_step = delta;
+        base = longint'(time_ns) + 5 * cycle_time;
+        write_list(list, base, cycle_time);
+        change_list();
+        step_cycle = u_time.last_step_cycle;
+        check_settled(step_cycle, {name, " in the step of the change"});
+        wait_change_done();
+        add_frames(20, 0);
+      end
+    end
+    figure("steps settled within the bound", $sformatf("%0d", steps_settled));
+    figure("engine waits of a change and of a realignment", $sformatf(
+           "%0d and %0d", model.change_engine_waits, model.realign_engine_waits));
+    require_cover("change waiting for the engine", model.change_engine_waits);
+    require_cover("realignment waiting for the engine", model.realign_engine_waits);
+    drain(200_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // A class open across several short entries and the wrap of the list sends frames longer than
+  // any one of them, and one that starts before a change and ends in the new list
+  task automatic test_across_entries();
+    tas_entry_t list[$];
+    tas_entry_t next_list[$];
+    longint k;
+    longint base;
+    longint switch_cycle;
+    tas_frame probe;
+    int length;
+    gap_percent = 0;
+    list.push_back('{OP_SET_GATE_STATES, 'h08, 1_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h09, 800});
+    list.push_back('{OP_SET_GATE_STATES, 'h20, 3_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h0A, 900});
+    list.push_back('{OP_SET_GATE_STATES, 'h08, 700});
+    write_list(list, longint'(time_ns) + 10_000, 6_400);
+    write_register(TAS_REG_CONTROL, 1);
+    change_list();
+    wait_change_done();
+
+    // Class 3 is open for 3,400 ns from the start of entry 3 on, through the wrap. A frame offered
+    // there with a wire time over the longest entry but inside that time must start at once.
+    for (int round = 0; round < 30; round++) begin
+      do begin
+        @(posedge clk);
+        void'(model.steps.last(k));
+      end while (!(model.steps[k].valid && model.steps[k].index == 3 && model.busy[EXPRESS] == 0 &&
+                   model.steps[k].entry_left > 800));
+      length = rng.range(110, 370);
+      probe = make_frame(3, length, length);
+      repeat (8) @(posedge clk);
+      if (!probe.started) begin
+        fail($sformatf("class 3 frame %0d (%0d bytes) did not start with %0d ns of open time",
+                       probe.seq, length, model.steps[k].open_time[3]));
+      end
+
+      // Frames on the classes of a single entry, each short enough for its entry
+      length = rng.range(60, 340);
+      void'(make_frame(5, length, length));
+      length = rng.range(60, 70);
+      void'(make_frame(rng.range(0, 1), length, length));
+      while (frames_left() != 0) @(posedge clk);
+    end
+    require_cover("across entries", cover_across_entries);
+    require_cover("across the wrap", cover_across_wrap);
+
+    // A new list opens class 3 for 3,000 ns from its change time, which is about 1,300 ns away
+    // when it becomes known. A frame of 3,000 ns can start before the switch only across the
+    // change. The list between them keeps class 3 open in every entry.
+    next_list.push_back('{OP_SET_GATE_STATES, 'h08, 3_000});
+    next_list.push_back('{OP_SET_GATE_STATES, 'h00, 3_000});
+    list.delete();
+    list.push_back('{OP_SET_GATE_STATES, 'h08, 5_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h0C, 400});
+    for (int round = 0; round < 4; round++) begin
+      if (round % 2 == 1) write_list(next_list, longint'(time_ns) + 3_000, 6_000);
+      else write_list(list, longint'(time_ns) + 3_000, 5_400);
+      write_register(TAS_REG_CONFIG_CHANGE, 1);
+      if (round % 2 == 1) begin
+        // Starts decided in the next three cycles still follow steps before the write
+        repeat (3) @(posedge clk);
+        probe = make_frame(3, 351, 351);
+        while (model.change_pending) @(posedge clk);
+        switch_cycle = cycle;
+        while (!probe.started) @(posedge clk);
+        if (probe.start_cycle >= switch_cycle) begin
+          fail($sformatf("class 3 frame %0d started at cycle %0d, not before the switch at %0d",
+                         probe.seq, probe.start_cycle, switch_cycle));
+        end
+      end
+      wait_change_done();
+      repeat (rng.range(500, 1_000)) @(posedge clk);
+    end
+    require_cover("across a change", cover_across_change);
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // The busy time of a link as the guard band sees it: a frame sized to within a byte or two of
+  // the open time left after the busy time of a frame on the other MAC, with one shared link and
+  // with two links
+  task automatic test_busy_time();
+    tas_entry_t list[$];
+    longint k;
+    longint open;
+    longint busy;
+    tas_frame first;
+    tas_frame second;
+    int length;
+    int offset;
+    bit admitted;
+    gap_percent = 0;
+    list.push_back('{OP_SET_GATE_STATES, 'h03, 8_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h00, 2_000});
+    write_register(TAS_REG_FRAME_PREEMPTION, 'h01);
+    write_list(list, longint'(time_ns) + 10_000, 10_000);
+    write_register(TAS_REG_CONTROL, 1);
+    change_list();
+    wait_change_done();
+    for (int round = 0; round < 48; round++) begin
+      bit shared = round < 32;
+      write_register(TAS_REG_CONTROL, shared ? 1 : 3);
+      do begin
+        @(posedge clk);
+        void'(model.steps.last(k));
+      end while (!(model.steps[k].valid && model.steps[k].index == 0 &&
+                   model.steps[k].entry_left inside {[7_000 : 7_500]}));
+
+      // An express frame takes the link, then the preemptable frame is offered so that the
+      // block decides it in cycle k + 2 on the step on T(k - 1)
+      length = rng.range(100, 400);
+      first = make_frame(1, length, length);
+      while (!first.started) @(posedge clk);
+      repeat (rng.range(0, 20)) @(posedge clk);
+      void'(model.steps.last(k));
+      open = model.steps[k-1].open_time[0];
+      busy = model.busy[PREEMPTABLE] - CYCLE_EIGHTHS;
+      busy = (busy > 0) ? (busy + 7) / 8 : 0;
+      offset = rng.range(-1, 2);
+      length = int'((open - busy) / 8) - WIRE_EXTRA_BYTES + offset;
+      second = make_frame(0, length, length);
+      repeat (4) @(posedge clk);
+      admitted = wire_time_ns(length) + busy <= open;
+      if (second.started != admitted) begin
+        fail($sformatf(
+             "class 0 frame %0d: W(L) %0d ns, busy time %0d ns, open time %0d ns, started %0b",
+             second.seq, wire_time_ns(length), busy, open, second.started));
+      end
+      busy_admitted += admitted;
+      busy_refused += !admitted;
+      while (frames_left() != 0) @(posedge clk);
+    end
+    figure("busy time edge admitted and refused", $sformatf(
+           "%0d and %0d", busy_admitted, busy_refused));
+    require_cover("busy time edge admitted", busy_admitted);
+    require_cover("busy time edge refused", busy_refused);
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
   // Frames whose stated length differs from their beats
   task automatic test_length_mismatch();
     tas_entry_t list[$];
@@ -1095,6 +1420,21 @@ module mlw_tb_tas
     finish_test();
   endtask
 
+  // The worked example of the open time in the specification: entries of 2,000, 3,000, 2,000
+  // and 5,000 ns with class 3 closed only in entry 1, 1,500 ns into entry 2
+  function automatic void check_open_time_example();
+    tas_entry_t list[] = new[4];
+    mlw_tas_list_times times;
+    longint open;
+    list[0] = '{OP_SET_GATE_STATES, 'h08, 2_000};
+    list[1] = '{OP_SET_GATE_STATES, 'h00, 3_000};
+    list[2] = '{OP_SET_GATE_STATES, 'h08, 2_000};
+    list[3] = '{OP_SET_GATE_STATES, 'h08, 5_000};
+    times = new(list, 4, 12_000, NUM_CLASSES);
+    open = 500 + times.open_after[TAS_MAX_CLASSES*2+3];
+    if (open != 7_500) fail($sformatf("the model gives %0d ns for the open time example", open));
+  endfunction
+
   // Register map, reset values and errors
   task automatic test_registers();
     int data;
@@ -1139,6 +1479,10 @@ module mlw_tb_tas
     armed = 1'b0;
     epoch = 0;
     gap_percent = 0;
+    armed_step = 0;
+    steps_settled = 0;
+    busy_admitted = 0;
+    busy_refused = 0;
     watchdog_limit = 3_000_000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "none";
@@ -1148,6 +1492,7 @@ module mlw_tb_tas
     setup = new(1);
     setup.max_ingress_stall = 1_000_000_000;
     model = new(NUM_CLASSES, LIST_DEPTH);
+    check_open_time_example();
     start_time = 64'd1_000_000_000 + longint'(rng.next32());
     for (int c = 0; c < NUM_CLASSES; c++) begin
       next_seq[c] = 0;
@@ -1179,6 +1524,9 @@ module mlw_tb_tas
       "guard_band_exemption": fork test_guard_band_exemption(); join
       "entry_over": fork test_entry_over(); join
       "fragment_hold": fork test_fragment_hold(); join
+      "step_sizes": fork test_step_sizes(); join
+      "across_entries": fork test_across_entries(); join
+      "busy_time": fork test_busy_time(); join
       "reset_traffic": fork test_reset_traffic(); join
       "registers": fork test_registers(); join
       default: fail($sformatf("no test named %s", test));
