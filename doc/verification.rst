@@ -1317,14 +1317,18 @@ Scheduled-traffic egress
 
 ``mlw_tb_tas`` drives the shipped ``mlw_tas`` (8 classes, 64 list entries) only through its ports. It
 was written from the Scheduled-traffic egress section of the interface specification and the top's
-port list, without reading the RTL bodies. Its expected values come from ``mlw_tas_model_pkg``.
+port list, without reading the RTL bodies. Its expected values come from ``mlw_tas_model_pkg``. The
+bound checker ``mlw_tas_checker`` is compiled in.
 
 ========================== =========================================================================
 module or class            role
 ========================== =========================================================================
 ``mlw_tb_tas``             the class sources, the frame table, the cycle checks and the tests
 ``mlw_tas_model``          registers, list change, schedule steps, hold, guard band and counters
+``mlw_tas_list_times``     durations and running order of one list, and the open time after each
+                           entry per class
 ``mlw_tas_time_source``    time_ns, 15 or 16 ns per cycle (125 ns every eight cycles), plus steps
+                           now, at a planned cycle or onto a set time
 ``mlw_tas_mac_merge``      the express and preemptable MACs and the MAC merge sublayer below them
 ``mlw_axis_checker``       one per class stream and per MAC stream, shared with the traffic manager
 ``mlw_apb_master``         APB transfers with exactly one wait state, shared with the traffic manager
@@ -1341,33 +1345,55 @@ header and hash with the class in place of the port, so every byte names its fra
 
 Each MAC has an eight-beat transmit FIFO and tready high while it has room. The wire runs at
 125 bytes per 64 cycles and adds preamble, padding to 60 bytes, FCS and gap. The express MAC goes
-first. With preemption enable set, the preemptable MAC pauses while the express MAC sends and while
-``preempt_hold`` is high. With it clear, an express frame waits for a preemptable frame on the wire
-to end and the preemptable MAC starts no frame under hold. A MAC whose FIFO runs empty inside a
-frame fails the test. The model of the sublayer does not apply the 64-byte fragment rules.
+first. Without preemption enable an express frame waits for a preemptable frame on the wire to end,
+and the preemptable MAC starts no frame under hold. With it set, the model of the MAC merge
+sublayer cuts a preemptable frame for a waiting express frame or for ``preempt_hold`` at the first
+byte that the fragment rules allow:
+
+* a fragment ends only after at least 60 data bytes, so it is 64 bytes long with its mCRC;
+* at least 60 data bytes of the frame must be left, so the last fragment is 64 bytes long with
+  the FCS.
+
+A cut fragment ends with a 4-byte mCRC and the gap, and the rest of the frame resumes with an
+8-byte preamble (SMD-C and fragment count) once the express MAC is idle and hold is low. A frame of
+119 bytes or less is therefore never cut. The testbench tells the model the length of every frame
+that it sees start, and the model fails the test when a frame on the wire ends at another length or
+when a FIFO runs empty inside a frame.
 
 Reference model
 ~~~~~~~~~~~~~~~
 
 The model runs the schedule steps of the specification, one per cycle, on the time_ns of that
 cycle: the switch to a pending list at its change time, the advance to the next entry after at
-least three steps, and the realignment when a new cycle would already be over or time_ns has gone
-back before the running cycle. A realignment keeps the running entry and, 67 steps after it began,
-ends it at the start of the cycle that held the time of its first step (OPER_BASE_TIME when that time
-was before it). That point also becomes the running cycle's start, so entry 0 follows three steps
-later and a further step back before it starts a new realignment. A gate counts as open only while
-the time is before the running entry's end. The hold follows the five hold rules, with the next event taken from the new list's
-entry 0 when a known change time comes first. Register writes reach the model at the edge that
-completes them, before the step of that cycle. The change time is computed from T(w) of the
-CONFIG_CHANGE write and becomes known to the step on T(w+67), and every step from T(w) to T(w+66)
-leaves the blackout.
+least three steps, the realignment when a new cycle would already be over or time_ns is before the
+start of the running entry, and the start of entry 0 of the computed cycle when the realignment is
+done. The computed cycle is the one that holds T(s) + 1,024 ns on the lattice of OPER_BASE_TIME and
+OPER_CYCLE_TIME, extended below the base time. A gate counts as open only while the time is before
+the running entry's end and no realignment waits or computes. The hold follows the five hold rules,
+with the next event taken from the new list's entry 0 when a known change time comes first.
+Register writes reach the model at the edge that completes them, before the step of that cycle.
 
-Each step leaves the gate states, the open time to the entry end or the known change time, the
-classes open in every entry, whether the next event is a known Set-And-Hold-MAC and the hold state.
-The ports of cycle n are checked against the step on T(n-3). The model also keeps the busy time of
-each link in eighths of a nanosecond. It falls by one clock cycle every cycle, the starts of the
-cycle add their W(L) after the decisions, and without preemption enable a start counts on both MACs,
-because they share one link.
+The change time and the realignment share one engine. A computation that takes it in step s gives
+its result to the step on T(s + 67). A change asks in the step of its CONFIG_CHANGE write and a
+realignment in the step that starts it, the change goes first when both ask in one step, and the
+one that waits takes the engine in the step in which the other's result is given, with the time of
+that step. A switch ends a realignment. From the CONFIG_CHANGE write to the step before the one
+that knows the change time, every step leaves the blackout.
+
+When a list is written for a change and when it becomes oper, ``mlw_tas_list_times`` works out the
+running order of its entries, their durations and, for each entry and class, the open time that
+follows the entry up to the class's next closed entry through the wrap. Each step then gives every
+class its open time from T(k): the running list's part, ``(E - T(k))`` plus the table value of the
+running entry, or unlimited when the class is open in every entry that runs, and, with a known
+change time X at or before that, ``(X - T(k))`` plus the new list's open time from its entry 0. Every test first checks these tables against the worked example of the open
+time in the specification.
+
+Each step leaves the gate states, the open time of every class, whether the next event is a known
+Set-And-Hold-MAC, the hold state and the running entry with its cycle start. The ports of cycle n
+are checked against the step on T(n-3). The model also keeps the busy time of each link in eighths
+of a nanosecond. A start in cycle n is judged with the busy time before the fall of cycle n, and at
+the end of the cycle the busy time falls by one clock cycle and then the starts of the cycle add
+their W(L). Without preemption enable a start counts on both MACs, because they share one link.
 
 Checks
 ~~~~~~
@@ -1378,7 +1404,7 @@ In every cycle after reset:
   FRAME_PREEMPTION and CONTROL values of the cycle, the link busy time and the step on T(n-3).
   Without preemption enable an express start leaves the preemptable MAC without one. The first beat
   of exactly that frame must be on the MAC in the next cycle, and tvalid must stay low when no class
-  is eligible. Gates, the guard band, the exceptions to it, the hold, strict priority and the list
+  is eligible. Gates, the guard band, the exemption from it, the hold, strict priority and the list
   change are therefore all checked to the cycle;
 * ``preempt_hold`` equals the model's hold output;
 * every class tready equals the tready of the MAC its frame is on, and is low otherwise;
@@ -1389,39 +1415,72 @@ In every cycle after reset:
 
 After traffic, gate enable is cleared, every frame must leave, and TX_FRAMES, GUARD_BAND_WAITS and
 LENGTH_MISMATCH of every class are read and compared with the model. CONFIG_CHANGE reads 1 while a
-change is pending and CONFIG_CHANGE_TIME reads the model's change time from cycle w+68.
+change is pending and CONFIG_CHANGE_TIME reads the model's change time from the cycle after the
+step that knows it.
+
+The tests of time steps also check the settle bound. Within ``136 + 6 x OPER_LIST_LENGTH`` cycles
+of the first cycle whose time holds a step, the model's step three cycles before the bound must run
+the entry of the oper list that holds its time, in the cycle that holds it, with no realignment
+left, and STATUS bits 15:8 read just after must name that entry. When the list switches after the
+step, the bound is counted from the switch, because a switch to a change time already past makes
+the new list catch up as after a step.
 
 Tests
 ~~~~~
 
-======================== ==============================================================================
-test                     stimulus
-======================== ==============================================================================
-tas_registers            reset values, read-back, RO and unmapped errors, ID and BUILD
-tas_random_lists_a, _b   four rounds of random lists of 2 to 64 entries, cycle times from about 1 us
-                         to 700 us, intervals ending short of or past the cycle time, base times in
-                         the past and the future, 60 to 160 frames of 1 to 2,048 bytes on all classes
-tas_random_preemption_a, the same with random FRAME_PREEMPTION, preemption enable, HOLD_ADVANCE,
-_b                       RELEASE_ADVANCE and a fifth of the entries holding or releasing
-tas_list_change          six changes with base times ahead, seven cycles behind and 400 cycles behind,
-                         with a frame of every class waiting across each switch
-tas_hold_release         a fixed list with hold and release entries, advances of 200 and 100 ns
-tas_guard_band_edge      80 class-0 frames, each offered with its wire time within a few bytes of the
-                         open time left in a 20 us window, on either side of it
-tas_time_steps           twenty forward and backward steps of time_ns under a running list
-tas_double_step_back     eight pairs of steps back by ten cycle times or more, 20 cycles apart, under a
-                         list with a class-7 window, and a class-7 frame offered after each pair must
-                         start within 47 + 70 + 3 x OPER_LIST_LENGTH + 8 cycles plus one cycle time
-tas_length_mismatch      a quarter of the frames with a wrong tuser length
-tas_reset_traffic        three resets under traffic, a frame offered and an APB read in the first
-                         cycle after each
-======================== ==============================================================================
+========================== ============================================================================
+test                       stimulus
+========================== ============================================================================
+tas_registers              reset values, read-back, RO and unmapped errors, ID and BUILD
+tas_random_lists_a, _b     four rounds of random lists of 2 to 64 entries, cycle times from about 1 us
+                           to 700 us, intervals ending short of or past the cycle time, base times in
+                           the past and the future, 60 to 160 frames of 1 to 2,048 bytes on all classes
+tas_random_preemption_a,   the same with random FRAME_PREEMPTION, preemption enable, HOLD_ADVANCE,
+_b                         RELEASE_ADVANCE and a fifth of the entries holding or releasing
+tas_list_change            six changes with base times ahead, seven cycles behind and 400 cycles behind,
+                           with a frame of every class waiting across each switch
+tas_hold_release           a fixed list with hold and release entries, advances of 200 and 100 ns
+tas_guard_band_edge        80 class-0 frames, each offered at a random point of a 20 us window with the
+                           link idle and its wire time within four bytes of the open time left, on
+                           either side of it
+tas_across_entries         class 3 open for 3,400 ns across two short entries, the wrap and two more,
+                           with frames of 110 to 370 bytes offered at the start of that time that must
+                           start at once, then a frame of 351 bytes that must start before a switch
+                           into a list that keeps class 3 open
+tas_busy_time              48 class-0 frames offered while a class-1 frame is on the wire, sized to
+                           within two bytes of the open time left after the busy time, 32 with one
+                           shared link and 16 with two links, each checked to start or wait as the
+                           busy-time rule gives
+tas_guard_band_exemption   600-byte frames on a preemptable and an express class with 3 us of their
+                           6 us window left, before a Set-And-Hold-MAC entry, before a plain entry and
+                           with preemption enable clear. Only the preemptable frame before the hold
+                           may start at once
+tas_entry_over             a 20 ns entry for class 7 and steps forward of 0.5 to 4 us, with class 6
+                           open in every entry, so only entries already over can hold it back. No
+                           class-7 frame may start
+tas_time_steps             twenty forward and backward steps of time_ns under a running list
+tas_step_sizes             steps of 16 ns, one cycle time and ten cycle times, each forward and back:
+                           in the middle of the list, onto the base time and 16 ns either side of it,
+                           from the base time, while a change computes its change time, with a known
+                           change time ahead, with the CONFIG_CHANGE write in the same step, and a
+                           change written while a realignment computes. Each step must settle
+tas_double_step_back       eight pairs of steps back by ten cycle times or more, 20 cycles apart, under a
+                           list with a class-7 window, and a class-7 frame offered after each pair must
+                           start within ``136 + 6 x OPER_LIST_LENGTH`` cycles plus one cycle time
+tas_fragment_hold          preemptable frames of 100 to 500 bytes on classes 0 to 6 up to a hold entry
+                           with HOLD_ADVANCE 150 ns, and class-7 express frames, so holds meet
+                           fragments before their 60th byte, in the middle and in the last 60 bytes
+tas_length_mismatch        a quarter of the frames with a wrong tuser length
+tas_reset_traffic          three resets under traffic, a frame offered and an APB read in the first
+                           cycle after each
+========================== ============================================================================
 
 Cover points
 ~~~~~~~~~~~~
 
 The testbench counts these events and prints them with the figures of every test. A test that is
-named beside an event fails when the event does not occur.
+named beside an event fails when the event does not occur. These counts are not among the cover
+points that ``make coverage`` reports, which come from the traffic manager's cover module.
 
 =============================== ==============================================================
 cover count                     event
@@ -1429,7 +1488,15 @@ cover count                     event
 guard band edge                 a frame with a guard band started with at most 64 ns to spare
                                 (tas_guard_band_edge)
 preemptable past guard band     a preemptable frame started that would not fit before the close
+                                (tas_guard_band_exemption)
 guard band wait                 an offered head with its gate open was refused by the guard band
+                                (tas_guard_band_exemption)
+across entries                  a frame with a guard band started that needs more than the rest
+                                of its entry (tas_across_entries)
+across the wrap                 the same past the end of the running cycle (tas_across_entries)
+across a change                 the same past a known change time (tas_across_entries)
+entry over                      an offered head waited while the running entry was already over
+                                (tas_entry_over)
 hold blocking                   a preemptable head with its gate open waited under hold
                                 (tas_hold_release)
 blackout                        an offered head waited while a change time was computed
@@ -1438,49 +1505,108 @@ both MACs busy                  express and preemptable frames were on the wire 
 length mismatch                 a frame with a wrong tuser length left (tas_length_mismatch)
 first-cycle beat                a frame was offered in the first cycle after reset
                                 (tas_reset_traffic)
+busy time edge                  a frame within two bytes of the busy-time limit started, and one
+                                waited (tas_busy_time)
+engine waits                    a change waited for a realignment's computation, and a
+                                realignment for a change's (tas_step_sizes)
+hold meets a fragment           hold rose before the 60th byte of a fragment, and in the last 60
+                                bytes of a frame (tas_fragment_hold)
+fragment cut                    a fragment was cut for hold, and for an express frame
+                                (tas_fragment_hold)
 =============================== ==============================================================
 
 Results
 ~~~~~~~
 
-Measured by ``make test DIR=tb/tas`` on the lists' seeds, with the RTL of the section that follows
-the design review of the scheduled-traffic egress.
+Measured by ``make test DIR=tb/tas`` on the lists' seeds, with the RTL that counts the guard band
+across entries from the open-time table. Every test passes.
 
-======================== ====================== =========== =============================================
-test                     frames started and     switches,   result
-                         delivered              realigns
-======================== ====================== =========== =============================================
-tas_registers            0                      0, 0        pass
-tas_random_lists_a       558                    4, 0        pass
-tas_random_lists_b       442                    4, 0        pass
-tas_random_preemption_a  509                    4, 0        pass
-tas_random_preemption_b  447                    4, 0        pass
-tas_list_change          48                     6, 0        pass
-tas_hold_release         400                    1, 0        pass
-tas_time_steps           200                    1, 3        pass
-tas_length_mismatch      300 (64 mismatched)    1, 0        pass
-tas_reset_traffic        cut at the first reset             known failure, see below
-tas_guard_band_edge      80 offered             1, 0        known failure, cover point not hit
-======================== ====================== =========== =============================================
+========================== =============== =========== ==================================================
+test                       frames started  switches,   other figures
+                           and delivered   realigns
+========================== =============== =========== ==================================================
+tas_registers              0               0, 0
+tas_random_lists_a         487             4, 0        63 starts across entries, 8 across the wrap
+tas_random_lists_b         338             4, 0        14 starts across entries
+tas_random_preemption_a    428             4, 0        11 fragments cut for express frames
+tas_random_preemption_b    300             4, 0        10 fragments cut for express frames, 127 for hold
+tas_list_change            48              6, 0
+tas_hold_release           400             1, 0        136 fragments cut for hold
+tas_guard_band_edge        80              1, 0        49 starts with at most 64 ns to spare
+tas_across_entries         92              5, 0        32 starts across entries, 23 across the wrap,
+                                                       2 across a change
+tas_busy_time              96              1, 0        23 edge frames started and 25 held back
+tas_guard_band_exemption   18              1, 0        3 preemptable starts past the close
+tas_entry_over             144             1, 0        181 waits on an entry already over
+tas_time_steps             200             1, 13
+tas_step_sizes             340             22, 42      51 steps settled within the bound, 3 changes and
+                                                       5 realignments waited for the engine
+tas_double_step_back       64              1, 16       all eight pairs settled
+tas_fragment_hold          259             1, 0        holds met 19 fragments before their 60th byte and
+                                                       14 frames in their last 60 bytes, 70 cuts for
+                                                       hold and 8 for express frames, express frames
+                                                       waited at most 111 byte times
+tas_length_mismatch        300             1, 0        64 frames with a wrong length
+tas_reset_traffic          600, 597        3, 0        3 frames cut by the resets
+========================== =============== =========== ==================================================
 
-``tas_reset_traffic`` fails at the first cycle after its first reset. The express MAC shows the first
-beat of a frame in that cycle, so the block decided the start in the last reset cycle, one cycle
-before the specification allows. The specification must say which is meant. ``tas_guard_band_edge``
-found no fault of the block, but its aim at the open time left missed the 64 ns window in all 80
-offers, so the test does not yet do its job.
+An earlier build of the block judged a start with a busy time that had already fallen for the start
+cycle, 5 ns short of the specification in tas_busy_time (seed 58, cycle 691) and in
+tas_double_step_back. The block now follows the rule and both tests pass.
+
+Build time
+~~~~~~~~~~
+
+Before the changes below, the folder took 157 s of CPU time to build on a lightly loaded machine
+and almost six minutes of wall time on a loaded one. Verilator itself took about 3 s (0.2 s to
+elaborate and 3 s to convert). Nearly all of the rest was the C++ compile of one file, which held every test
+as a single coroutine of 36,125 lines with 769 suspension points, because Verilator expands each
+task at every call and the APB transfer task was called from about 40 places. That file took 83 s
+alone. The per-cycle code came next at 19 s, because the payload function was expanded at every
+call of the unrolled source and MAC loops.
+
+We changed three things in the testbench, with every check kept:
+
+* one process runs the APB transfers, and the tests hand their accesses to it in the same time step,
+  so the transfer task is expanded once;
+* each test runs in a fork of its own, which Verilator compiles as a separate coroutine;
+* the payload of a beat is formed through a static method of a class, which Verilator does not
+  expand;
+* the scenarios of tas_step_sizes loop over a queue, because Verilator unrolls a loop with constant
+  bounds and would repeat the body six times.
+
+We timed the Verilator command of Running with two compile jobs (``-j 2``) and Verilator 5.052. The two builds on the loaded
+machine ran one after the other with a load average of about 32 on the 8-core machine, and the
+later one also holds six more tests and the open-time table of the block.
+
+============================================ ================ ================
+figure                                       before           after
+============================================ ================ ================
+largest C++ file, compiled alone             83 s             14 s
+build on a lightly loaded machine, wall      117 s            not measured
+build on the loaded machine, wall and CPU    345 s and 176 s  208 s and 121 s
+============================================ ================ ================
+
+The C++ is now spread over six files of about the same size, so the build scales with the compile
+jobs. Of the remaining CPU time, about 10 s goes to the traffic manager's reference model, which
+``mlw_tb_pkg`` imports although this testbench does not use it.
 
 Limits
 ~~~~~~
 
-* STATUS is read only after reset, and the oper registers and oper entries are not read back, so
-  the running entry index in STATUS is not checked under traffic.
+* STATUS is read only after reset and after the steps of the time-step tests, and the oper registers
+  and oper entries are not read back.
 * The checks follow the block's own rule for the guard band, W(L) plus the busy time against the
-  open time. The wire of the MAC model is not compared with the gate close times.
-* The MAC merge model has no 64-byte fragment rules, so the uncuttable part of a preemptable frame
-  (at most 139 byte times) never delays an express frame in these tests.
+  open time. The wire of the MAC model is not compared with the gate close times, and the
+  uncuttable part of a preemptable frame (the sublayer's, not the block's) is only reported, as the
+  longest time an express frame waited behind a preemptable fragment.
 * The specification does not say how the busy times of the two links combine when preemption
   enable changes with frames in flight. The model counts every start made while it is clear on
-  both links. The random tests write CONTROL once per round, with frames possibly in flight.
+  both links. The random tests write CONTROL once per round, with frames possibly in flight, and
+  tas_busy_time changes it only with both links idle.
+* The specification does not say whether clearing gate enable frees the shared engine from a
+  computation in progress. The model frees it, and no test writes CONFIG_CHANGE within 67 cycles
+  of clearing gate enable.
 * CONFIG_CHANGE is never written while a change is pending, so that refusal is checked only by the
   per-write PSLVERR rule and not forced.
 

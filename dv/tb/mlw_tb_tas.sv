@@ -1144,7 +1144,7 @@ module mlw_tb_tas
     tas_entry_t list[$];
     longint cycle_time = 8_000;
     longint base;
-    longint sizes[3];
+    longint sizes[$];
     longint step_cycle;
     gap_percent = 10;
     list.push_back('{OP_SET_GATE_STATES, 'h81, 2_000});
@@ -1159,64 +1159,64 @@ module mlw_tb_tas
     wait_change_done();
     add_frames(100, 0);
 
-    for (int size = 0; size < 3; size++) begin
-      for (int direction = -1; direction <= 1; direction += 2) begin
-        longint delta = direction * sizes[size];
-        string name = $sformatf("step of %0d ns", delta);
+    // The scenarios loop over a queue, so that Verilator does not unroll them
+    for (int scenario = 0; scenario < 2 * sizes.size(); scenario++) begin
+      int direction = (scenario % 2 == 0) ? -1 : 1;
+      longint delta = direction * sizes[scenario/2];
+      string name = $sformatf("step of %0d ns", delta);
 
-        // In the middle of the list
-        repeat (rng.range(200, 2_000)) @(posedge clk);
-        apply_step(delta, step_cycle);
-        check_settled(step_cycle, {name, " in the list"});
+      // In the middle of the list
+      repeat (rng.range(200, 2_000)) @(posedge clk);
+      apply_step(delta, step_cycle);
+      check_settled(step_cycle, {name, " in the list"});
 
-        // Onto the base time and just around it, then the step from there
-        for (int offset = -16; offset <= 16; offset += 16) begin
-          apply_landing(base + offset, step_cycle);
-          check_settled(step_cycle, $sformatf("landing %0d ns from the base time", offset));
-        end
-        apply_landing(base, step_cycle);
-        repeat (2) @(posedge clk);
-        apply_step(delta, step_cycle);
-        check_settled(step_cycle, {name, " at the base time"});
-
-        // While a change computes its change time, so the realignment waits for the engine
-        base = longint'(time_ns) + 4 * cycle_time + rng.range(0, 3_000);
-        write_list(list, base, cycle_time);
-        write_register(TAS_REG_CONFIG_CHANGE, 1);
-        repeat (rng.range(5, 50)) @(posedge clk);
-        apply_step(delta, step_cycle);
-        check_settled(step_cycle, {name, " while a change computes"});
-        wait_change_done();
-        add_frames(20, 0);
-
-        // With the change time known and ahead
-        base = longint'(time_ns) + 6 * cycle_time + rng.range(0, 3_000);
-        write_list(list, base, cycle_time);
-        change_list();
-        apply_step(delta, step_cycle);
-        check_settled(step_cycle, {name, " with a change time known"});
-        wait_change_done();
-
-        // A change written while a realignment computes waits for the engine
-        if (direction < 0) begin
-          apply_step(-cycle_time, step_cycle);
-          base = longint'(time_ns) + 3 * cycle_time;
-          write_list(list, base, cycle_time);
-          change_list();
-          check_settled(step_cycle, "a change during a realignment");
-          wait_change_done();
-        end
-
-        // A change and a realignment asking in the same step, where the change goes first
-        armed_step = delta;
-        base = longint'(time_ns) + 5 * cycle_time;
-        write_list(list, base, cycle_time);
-        change_list();
-        step_cycle = u_time.last_step_cycle;
-        check_settled(step_cycle, {name, " in the step of the change"});
-        wait_change_done();
-        add_frames(20, 0);
+      // Onto the base time and just around it, then the step from there
+      for (int offset = -16; offset <= 16; offset += 16) begin
+        apply_landing(base + offset, step_cycle);
+        check_settled(step_cycle, $sformatf("landing %0d ns from the base time", offset));
       end
+      apply_landing(base, step_cycle);
+      repeat (2) @(posedge clk);
+      apply_step(delta, step_cycle);
+      check_settled(step_cycle, {name, " at the base time"});
+
+      // While a change computes its change time, so the realignment waits for the engine
+      base = longint'(time_ns) + 4 * cycle_time + rng.range(0, 3_000);
+      write_list(list, base, cycle_time);
+      write_register(TAS_REG_CONFIG_CHANGE, 1);
+      repeat (rng.range(5, 50)) @(posedge clk);
+      apply_step(delta, step_cycle);
+      check_settled(step_cycle, {name, " while a change computes"});
+      wait_change_done();
+      add_frames(20, 0);
+
+      // With the change time known and ahead
+      base = longint'(time_ns) + 6 * cycle_time + rng.range(0, 3_000);
+      write_list(list, base, cycle_time);
+      change_list();
+      apply_step(delta, step_cycle);
+      check_settled(step_cycle, {name, " with a change time known"});
+      wait_change_done();
+
+      // A change written while a realignment computes waits for the engine
+      if (direction < 0) begin
+        apply_step(-cycle_time, step_cycle);
+        base = longint'(time_ns) + 3 * cycle_time;
+        write_list(list, base, cycle_time);
+        change_list();
+        check_settled(step_cycle, "a change during a realignment");
+        wait_change_done();
+      end
+
+      // A change and a realignment asking in the same step, where the change goes first
+      armed_step = delta;
+      base = longint'(time_ns) + 5 * cycle_time;
+      write_list(list, base, cycle_time);
+      change_list();
+      step_cycle = u_time.last_step_cycle;
+      check_settled(step_cycle, {name, " in the step of the change"});
+      wait_change_done();
+      add_frames(20, 0);
     end
     figure("steps settled within the bound", $sformatf("%0d", steps_settled));
     figure("engine waits of a change and of a realignment", $sformatf(
