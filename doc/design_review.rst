@@ -543,7 +543,8 @@ The reviewer also recomputed the budgets, and they hold:
      - The open time runs on across every following entry in which the gate stays open, through
        the cycle end and into a known list change. A table of the open time after each entry and
        class is filled from the frozen admin list in the 64 cycles after CONFIG_CHANGE.
-     - Unit tests tas_open_across_entries and tas_open_across_change
+     - Unit tests tas_open_across_entries and tas_open_across_change, top-level test
+       tas_across_entries
    * - 49
      - While the schedule catches up after a forward time step, or on an entry shorter than three
        cycles, entries already over opened their gates for three cycles. A frame that needs no
@@ -600,7 +601,8 @@ The reviewer also recomputed the budgets, and they hold:
      - The specification says that the busy time in a start cycle has fallen for every earlier cycle
        and not for that cycle. The block now lets the busy time fall before it adds the cycle's
        starts.
-     - Unit test tas_busy_time and the checker's busy-time assertion
+     - Unit test tas_busy_time, top-level tests tas_busy_time and tas_double_step_back, and the
+       checker's busy-time assertion
    * - 56
      - One remainder engine serves the change time and the realignment. A step back ten cycles
        after a CONFIG_CHANGE write finds it busy, and a second engine for the realignment alone
