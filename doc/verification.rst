@@ -1582,9 +1582,9 @@ later one also holds six more tests and the open-time table of the block.
 ============================================ ================ ================
 figure                                       before           after
 ============================================ ================ ================
-largest C++ file, compiled alone             83 s             14 s
+largest C++ file, compiled alone             83 s             15 s
 build on a lightly loaded machine, wall      117 s            not measured
-build on the loaded machine, wall and CPU    345 s and 176 s  208 s and 121 s
+build on the loaded machine, wall and CPU    345 s and 176 s  174 s and 119 s
 ============================================ ================ ================
 
 The C++ is now spread over six files of about the same size, so the build scales with the compile

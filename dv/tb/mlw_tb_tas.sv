@@ -1275,7 +1275,7 @@ module mlw_tb_tas
     require_cover("across entries", cover_across_entries);
     require_cover("across the wrap", cover_across_wrap);
 
-    // A new list opens class 3 for 3,000 ns from its change time, which is about 1,300 ns away
+    // A new list opens class 3 for 3,000 ns from its change time, which is about 1,400 ns away
     // when it becomes known. A frame of 3,000 ns can start before the switch only across the
     // change. The list between them keeps class 3 open in every entry.
     next_list.push_back('{OP_SET_GATE_STATES, 'h08, 3_000});
@@ -1420,8 +1420,8 @@ module mlw_tb_tas
     finish_test();
   endtask
 
-  // The worked example of the open time in the specification: entries of 2,000, 3,000, 2,000
-  // and 5,000 ns with class 3 closed only in entry 1, 1,500 ns into entry 2
+  // Open time of class 3 1,500 ns into entry 2, with entries of 2,000, 3,000, 2,000 and 5,000 ns
+  // and class 3 closed only in entry 1: 7,500 ns through the wrap
   function automatic void check_open_time_example();
     tas_entry_t list[] = new[4];
     mlw_tas_list_times times;
