@@ -1551,7 +1551,7 @@ tas_reset_traffic          600, 597        3, 0        3 frames cut by the reset
 ========================== =============== =========== ==================================================
 
 An earlier build of the block judged a start with a busy time that had already fallen for the start
-cycle, 5 ns short of the specification in tas_busy_time (seed 58, cycle 691) and in
+cycle, which admitted a frame 5 ns too long in tas_busy_time (seed 58, cycle 691) and in
 tas_double_step_back. The block now follows the rule and both tests pass.
 
 Build time
@@ -1559,13 +1559,13 @@ Build time
 
 Before the changes below, the folder took 157 s of CPU time to build on a lightly loaded machine
 and almost six minutes of wall time on a loaded one. Verilator itself took about 3 s (0.2 s to
-elaborate and 3 s to convert). Nearly all of the rest was the C++ compile of one file, which held every test
-as a single coroutine of 36,125 lines with 769 suspension points, because Verilator expands each
-task at every call and the APB transfer task was called from about 40 places. That file took 83 s
+elaborate and 3 s to convert). Nearly all of the rest was the C++ compile of one file, which held
+every test as a single coroutine of 36,125 lines with 769 suspension points, because Verilator
+expands each task at every call and the APB transfer task was called from about 40 places. That file took 83 s
 alone. The per-cycle code came next at 19 s, because the payload function was expanded at every
 call of the unrolled source and MAC loops.
 
-We changed three things in the testbench, with every check kept:
+We changed four things in the testbench, with every check kept:
 
 * one process runs the APB transfers, and the tests hand their accesses to it in the same time step,
   so the transfer task is expanded once;
@@ -1575,9 +1575,10 @@ We changed three things in the testbench, with every check kept:
 * the scenarios of tas_step_sizes loop over a queue, because Verilator unrolls a loop with constant
   bounds and would repeat the body six times.
 
-We timed the Verilator command of Running with two compile jobs (``-j 2``) and Verilator 5.052. The two builds on the loaded
-machine ran one after the other with a load average of about 32 on the 8-core machine, and the
-later one also holds six more tests and the open-time table of the block.
+We timed the Verilator command of Running with two compile jobs (``-j 2``) and Verilator 5.052.
+The two builds on the loaded machine ran one after the other with a load average of about 32 on
+the 8-core machine, and the later one also holds six more tests and the open-time table of the
+block.
 
 ============================================ ================ ================
 figure                                       before           after
