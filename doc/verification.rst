@@ -1463,7 +1463,9 @@ tas_step_sizes             steps of 16 ns, one cycle time and ten cycle times, e
                            in the middle of the list, onto the base time and 16 ns either side of it,
                            from the base time, while a change computes its change time, with a known
                            change time ahead, with the CONFIG_CHANGE write in the same step, and a
-                           change written while a realignment computes. Each step must settle
+                           change written while a realignment computes, with short frames kept
+                           waiting on every class so every gate opening is checked. Each step must
+                           settle
 tas_double_step_back       eight pairs of steps back by ten cycle times or more, 20 cycles apart, under a
                            list with a class-7 window, and a class-7 frame offered after each pair must
                            start within ``136 + 6 x OPER_LIST_LENGTH`` cycles plus one cycle time
@@ -1539,7 +1541,7 @@ tas_busy_time              96              1, 0        23 edge frames started an
 tas_guard_band_exemption   18              1, 0        3 preemptable starts past the close
 tas_entry_over             144             1, 0        181 waits on an entry already over
 tas_time_steps             200             1, 13
-tas_step_sizes             340             22, 42      51 steps settled within the bound, 3 changes and
+tas_step_sizes             255             22, 42      51 steps settled within the bound, 3 changes and
                                                        5 realignments waited for the engine
 tas_double_step_back       64              1, 16       all eight pairs settled
 tas_fragment_hold          259             1, 0        holds met 19 fragments before their 60th byte and

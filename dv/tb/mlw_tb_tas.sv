@@ -553,14 +553,26 @@ module mlw_tb_tas
     return model.oper_times.last;
   endfunction
 
+  // Keep short frames waiting on every class, so that the gates are checked at every opening
+  function automatic void top_up_classes();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (waiting[c].size() < 2) begin
+        int length = rng.range(60, 150);
+        void'(make_frame(c, length, length));
+      end
+    end
+  endfunction
+
   // Apply a step now and return the first cycle whose time holds it
   task automatic apply_step(longint delta, output longint step_cycle);
+    top_up_classes();
     u_time.step_time(delta);
     repeat (3) @(posedge clk);
     step_cycle = u_time.last_step_cycle;
   endtask
 
   task automatic apply_landing(longint t, output longint step_cycle);
+    top_up_classes();
     u_time.step_to(t);
     repeat (3) @(posedge clk);
     step_cycle = u_time.last_step_cycle;
@@ -1157,7 +1169,6 @@ module mlw_tb_tas
     write_register(TAS_REG_CONTROL, 1);
     change_list();
     wait_change_done();
-    add_frames(100, 0);
 
     // The scenarios loop over a queue, so that Verilator does not unroll them
     for (int scenario = 0; scenario < 2 * sizes.size(); scenario++) begin
@@ -1188,7 +1199,6 @@ module mlw_tb_tas
       apply_step(delta, step_cycle);
       check_settled(step_cycle, {name, " while a change computes"});
       wait_change_done();
-      add_frames(20, 0);
 
       // With the change time known and ahead
       base = longint'(time_ns) + 6 * cycle_time + rng.range(0, 3_000);
@@ -1216,7 +1226,6 @@ module mlw_tb_tas
       step_cycle = u_time.last_step_cycle;
       check_settled(step_cycle, {name, " in the step of the change"});
       wait_change_done();
-      add_frames(20, 0);
     end
     figure("steps settled within the bound", $sformatf("%0d", steps_settled));
     figure("engine waits of a change and of a realignment", $sformatf(
