@@ -1463,7 +1463,9 @@ tas_step_sizes             steps of 16 ns, one cycle time and ten cycle times, e
                            in the middle of the list, onto the base time and 16 ns either side of it,
                            from the base time, while a change computes its change time, with a known
                            change time ahead, with the CONFIG_CHANGE write in the same step, and a
-                           change written while a realignment computes. Each step must settle
+                           change written while a realignment computes, with short frames kept
+                           waiting on every class so every gate opening is checked. Each step must
+                           settle
 tas_double_step_back       eight pairs of steps back by ten cycle times or more, 20 cycles apart, under a
                            list with a class-7 window, and a class-7 frame offered after each pair must
                            start within ``136 + 6 x OPER_LIST_LENGTH`` cycles plus one cycle time
@@ -1539,7 +1541,7 @@ tas_busy_time              96              1, 0        23 edge frames started an
 tas_guard_band_exemption   18              1, 0        3 preemptable starts past the close
 tas_entry_over             144             1, 0        181 waits on an entry already over
 tas_time_steps             200             1, 13
-tas_step_sizes             340             22, 42      51 steps settled within the bound, 3 changes and
+tas_step_sizes             255             22, 42      51 steps settled within the bound, 3 changes and
                                                        5 realignments waited for the engine
 tas_double_step_back       64              1, 16       all eight pairs settled
 tas_fragment_hold          259             1, 0        holds met 19 fragments before their 60th byte and
@@ -1551,7 +1553,7 @@ tas_reset_traffic          600, 597        3, 0        3 frames cut by the reset
 ========================== =============== =========== ==================================================
 
 An earlier build of the block judged a start with a busy time that had already fallen for the start
-cycle, 5 ns short of the specification in tas_busy_time (seed 58, cycle 691) and in
+cycle, which admitted a frame 5 ns too long in tas_busy_time (seed 58, cycle 691) and in
 tas_double_step_back. The block now follows the rule and both tests pass.
 
 Build time
@@ -1559,13 +1561,13 @@ Build time
 
 Before the changes below, the folder took 157 s of CPU time to build on a lightly loaded machine
 and almost six minutes of wall time on a loaded one. Verilator itself took about 3 s (0.2 s to
-elaborate and 3 s to convert). Nearly all of the rest was the C++ compile of one file, which held every test
-as a single coroutine of 36,125 lines with 769 suspension points, because Verilator expands each
-task at every call and the APB transfer task was called from about 40 places. That file took 83 s
+elaborate and 3 s to convert). Nearly all of the rest was the C++ compile of one file, which held
+every test as a single coroutine of 36,125 lines with 769 suspension points, because Verilator
+expands each task at every call and the APB transfer task was called from about 40 places. That file took 83 s
 alone. The per-cycle code came next at 19 s, because the payload function was expanded at every
 call of the unrolled source and MAC loops.
 
-We changed three things in the testbench, with every check kept:
+We changed four things in the testbench, with every check kept:
 
 * one process runs the APB transfers, and the tests hand their accesses to it in the same time step,
   so the transfer task is expanded once;
@@ -1575,16 +1577,17 @@ We changed three things in the testbench, with every check kept:
 * the scenarios of tas_step_sizes loop over a queue, because Verilator unrolls a loop with constant
   bounds and would repeat the body six times.
 
-We timed the Verilator command of Running with two compile jobs (``-j 2``) and Verilator 5.052. The two builds on the loaded
-machine ran one after the other with a load average of about 32 on the 8-core machine, and the
-later one also holds six more tests and the open-time table of the block.
+We timed the Verilator command of Running with two compile jobs (``-j 2``) and Verilator 5.052.
+The two builds on the loaded machine ran one after the other with a load average of about 32 on
+the 8-core machine, and the later one also holds six more tests and the open-time table of the
+block.
 
 ============================================ ================ ================
 figure                                       before           after
 ============================================ ================ ================
-largest C++ file, compiled alone             83 s             14 s
+largest C++ file, compiled alone             83 s             15 s
 build on a lightly loaded machine, wall      117 s            not measured
-build on the loaded machine, wall and CPU    345 s and 176 s  208 s and 121 s
+build on the loaded machine, wall and CPU    345 s and 176 s  174 s and 119 s
 ============================================ ================ ================
 
 The C++ is now spread over six files of about the same size, so the build scales with the compile

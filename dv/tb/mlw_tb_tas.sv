@@ -553,14 +553,26 @@ module mlw_tb_tas
     return model.oper_times.last;
   endfunction
 
+  // Keep short frames waiting on every class, so that the gates are checked at every opening
+  function automatic void top_up_classes();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (waiting[c].size() < 2) begin
+        int length = rng.range(60, 150);
+        void'(make_frame(c, length, length));
+      end
+    end
+  endfunction
+
   // Apply a step now and return the first cycle whose time holds it
   task automatic apply_step(longint delta, output longint step_cycle);
+    top_up_classes();
     u_time.step_time(delta);
     repeat (3) @(posedge clk);
     step_cycle = u_time.last_step_cycle;
   endtask
 
   task automatic apply_landing(longint t, output longint step_cycle);
+    top_up_classes();
     u_time.step_to(t);
     repeat (3) @(posedge clk);
     step_cycle = u_time.last_step_cycle;
@@ -1157,7 +1169,6 @@ module mlw_tb_tas
     write_register(TAS_REG_CONTROL, 1);
     change_list();
     wait_change_done();
-    add_frames(100, 0);
 
     // The scenarios loop over a queue, so that Verilator does not unroll them
     for (int scenario = 0; scenario < 2 * sizes.size(); scenario++) begin
@@ -1188,7 +1199,6 @@ module mlw_tb_tas
       apply_step(delta, step_cycle);
       check_settled(step_cycle, {name, " while a change computes"});
       wait_change_done();
-      add_frames(20, 0);
 
       // With the change time known and ahead
       base = longint'(time_ns) + 6 * cycle_time + rng.range(0, 3_000);
@@ -1216,7 +1226,6 @@ module mlw_tb_tas
       step_cycle = u_time.last_step_cycle;
       check_settled(step_cycle, {name, " in the step of the change"});
       wait_change_done();
-      add_frames(20, 0);
     end
     figure("steps settled within the bound", $sformatf("%0d", steps_settled));
     figure("engine waits of a change and of a realignment", $sformatf(
@@ -1275,7 +1284,7 @@ module mlw_tb_tas
     require_cover("across entries", cover_across_entries);
     require_cover("across the wrap", cover_across_wrap);
 
-    // A new list opens class 3 for 3,000 ns from its change time, which is about 1,300 ns away
+    // A new list opens class 3 for 3,000 ns from its change time, which is about 1,400 ns away
     // when it becomes known. A frame of 3,000 ns can start before the switch only across the
     // change. The list between them keeps class 3 open in every entry.
     next_list.push_back('{OP_SET_GATE_STATES, 'h08, 3_000});
@@ -1420,8 +1429,8 @@ module mlw_tb_tas
     finish_test();
   endtask
 
-  // The worked example of the open time in the specification: entries of 2,000, 3,000, 2,000
-  // and 5,000 ns with class 3 closed only in entry 1, 1,500 ns into entry 2
+  // Open time of class 3 1,500 ns into entry 2, with entries of 2,000, 3,000, 2,000 and 5,000 ns
+  // and class 3 closed only in entry 1: 7,500 ns through the wrap
   function automatic void check_open_time_example();
     tas_entry_t list[] = new[4];
     mlw_tas_list_times times;
