@@ -24,7 +24,7 @@ frer_TOP := mlw_frer_v16
 tas_FILELIST := rtl/mlw_tas.f
 tas_TOP := mlw_tas
 
-LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
 ELAB_CHECKS := $(foreach b,$(BUILDS),elab-$(b)) elab-v16-macros elab-v8-macros
 SRAM_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 
@@ -48,6 +48,11 @@ lint:
 
 lint-verilator-%:
 	$(call check,verilator --lint-only -Wall scripts/lint_waivers.vlt -f $($*_FILELIST) --top-module $($*_TOP) $($*_PARAMS),$(BUILD)/lint/verilator-$*.log)
+
+# Every RTL file must already be in Verible's default format. A file that fails to parse fails too.
+lint-format:
+	$(call check,(status=0; for file in $(sort $(wildcard rtl/*.sv)); do \
+	  verible-verilog-format --verify $$file || status=1; done; exit $$status),$(BUILD)/lint/format.log)
 
 # Slang's default set, and the unassigned and undriven checks of its unused group.
 lint-slang-%:

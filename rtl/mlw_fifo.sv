@@ -1,21 +1,21 @@
 // Flop-based FIFO with registered full and occupancy.
 module mlw_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic push,
-  input logic [WIDTH-1:0] push_data,
-  input logic pop,
-  output logic [WIDTH-1:0] pop_data,
+    input logic push,
+    input logic [WIDTH-1:0] push_data,
+    input logic pop,
+    output logic [WIDTH-1:0] pop_data,
 
-  output logic empty,
-  output logic full,
-  output logic [COUNT_W-1:0] count
+    output logic empty,
+    output logic full,
+    output logic [COUNT_W-1:0] count
 );
 
   logic [DEPTH-1:0][WIDTH-1:0] storage;

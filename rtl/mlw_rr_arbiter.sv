@@ -1,23 +1,23 @@
 // Round-robin arbiter with an urgent request class served first.
 module mlw_rr_arbiter #(
-  parameter int unsigned WIDTH = 16,
-  localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
+    parameter  int unsigned WIDTH   = 16,
+    localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic [WIDTH-1:0] request,
-  input logic [WIDTH-1:0] urgent,
-  input logic advance,  // the grant was taken; move the pointer one past it
+    input logic [WIDTH-1:0] request,
+    input logic [WIDTH-1:0] urgent,
+    input logic advance,  // the grant was taken; move the pointer one past it
 
-  output logic grant_valid,
-  output logic [WIDTH-1:0] grant,
-  output logic [INDEX_W-1:0] grant_index
+    output logic grant_valid,
+    output logic [WIDTH-1:0] grant,
+    output logic [INDEX_W-1:0] grant_index
 );
 
   logic [INDEX_W-1:0] pointer;
-  logic [WIDTH-1:0] urgent_request;
-  logic [WIDTH-1:0] candidates;
+  logic [  WIDTH-1:0] urgent_request;
+  logic [  WIDTH-1:0] candidates;
 
   assign urgent_request = request & urgent;
   assign candidates = (urgent_request != '0) ? urgent_request : request;
