@@ -87,7 +87,8 @@ BRANCH_TARGET := 90
 coverage:
 	@status=0; \
 	python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --coverage $(COVERAGE_DIR) || status=1; \
-	python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/data --exclusions $(COVERAGE_EXCLUSIONS) \
+	python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/data --logs $(COVERAGE_DIR)/logs \
+	  --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --out $(COVERAGE_DIR) --line-target $(LINE_TARGET) --branch-target $(BRANCH_TARGET) || status=1; \
 	exit $$status
 

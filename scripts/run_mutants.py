@@ -15,9 +15,12 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
 
-# Compile every generated file on its own rather than in Verilator's concatenated groups, so a
-# mutant build misses the compiler cache only on the files that its fault changes.
-BUILD_FLAGS = ["--output-groups", "0"]
+# Mutant builds take the flags and the folder layout of the coverage build, so the baseline finds
+# every object of a previous make coverage in the compiler cache. Every generated file compiles on
+# its own rather than in Verilator's concatenated groups, so a mutant build misses the cache only on
+# the files that its fault changes.
+BUILD_FLAGS = run_tests.COVERAGE_FLAGS
+BUILD_FOLDER = "build/coverage"
 
 
 def read_table():
@@ -60,7 +63,7 @@ def apply(copy, row):
     return number
 
 
-def build_and_run(copy, test, jobs, timeout, binaries=None):
+def build_and_run(copy, test, jobs, timeout, binaries=None, job_server=None):
     """Return PASS, FAIL, TIMEOUT, BUILD-ERROR or NO-TEST for the test in the copy."""
     folder, name = test.split(":")
     if not (copy / folder / "tests.txt").exists():
@@ -68,14 +71,17 @@ def build_and_run(copy, test, jobs, timeout, binaries=None):
     tests = dict(run_tests.read_tests(copy, folder))
     if name not in tests:
         return "NO-TEST", f"{name} is not in {folder}/tests.txt"
-    build = copy / "build"
+    build = copy / BUILD_FOLDER
     log = build / "logs" / folder / "build.log"
     binary = (binaries[folder] if binaries is not None
-              else run_tests.build(copy, folder, build, jobs, log, BUILD_FLAGS))
+              else run_tests.build(copy, folder, build, jobs, log, BUILD_FLAGS, job_server))
     if binary is None:
         return "BUILD-ERROR", f"see {log.relative_to(ROOT)}"
+    data = build / "data" / folder / f"{name}.dat"
+    data.parent.mkdir(parents=True, exist_ok=True)
     return run_tests.run_test(copy, folder, binary, name, tests[name], timeout,
-                              build / "logs" / folder / f"{name}.log")
+                              build / "logs" / folder / f"{name}.log",
+                              [f"+verilator+coverage+file+{data}"])
 
 
 def main():
@@ -107,23 +113,37 @@ def main():
     seconds = {}
     tests = sorted({row["test"] for row in rows if row["test"] != "-"})
     folders = sorted({test.split(":")[0] for test in tests if (baseline_copy / test.split(":")[0]).is_dir()})
-    builders = max(1, min(len(folders), jobs))
+    server = run_tests.JobServer(jobs)
 
+    # Each build, test and mutant holds one token of the job server while it runs, and a build's
+    # make draws its further compiles from the same tokens.
+    def holding_token(action):
+        def run_with_token(*arguments):
+            token = server.acquire()
+            try:
+                return action(*arguments)
+            finally:
+                server.release(token)
+        return run_with_token
+
+    @holding_token
     def build_baseline(folder):
         started = time.time()
-        binary = run_tests.build(baseline_copy, folder, baseline_copy / "build", max(1, 2 * jobs // builders),
-                                 baseline_copy / "build/logs" / folder / "build.log", BUILD_FLAGS)
+        binary = run_tests.build(baseline_copy, folder, baseline_copy / BUILD_FOLDER, jobs,
+                                 baseline_copy / BUILD_FOLDER / "logs" / folder / "build.log", BUILD_FLAGS,
+                                 server)
         seconds[folder] = time.time() - started
         print(f"{'note':13} baseline {folder} built in {seconds[folder]:.0f} s", flush=True)
         return binary
 
+    @holding_token
     def run_baseline(test):
         started = time.time()
         outcome = build_and_run(baseline_copy, test, 1, args.timeout, binaries)
         seconds[test] = time.time() - started
         return outcome
 
-    with concurrent.futures.ThreadPoolExecutor(builders) as pool:
+    with concurrent.futures.ThreadPoolExecutor(len(folders) or 1) as pool:
         binaries = dict(zip(folders, pool.map(build_baseline, folders)))
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         outcomes = pool.map(run_baseline, tests)
@@ -135,6 +155,7 @@ def main():
     # MUTANTS
     results = {}
 
+    @holding_token
     def run(row):
         started = time.time()
         if row["test"] == "-":
@@ -148,7 +169,7 @@ def main():
             if line is None:
                 status, detail = "line-gone", f"old text not found once in {row['file']}"
             else:
-                outcome, detail = build_and_run(copy, row["test"], 2, args.timeout)
+                outcome, detail = build_and_run(copy, row["test"], jobs, args.timeout, None, server)
                 status = {"PASS": "survived", "FAIL": "killed", "TIMEOUT": "timeout",
                           "BUILD-ERROR": "build-error", "NO-TEST": "no-test"}[outcome]
                 if line != int(row["line"]):
@@ -162,8 +183,8 @@ def main():
             print(f"{status:13} {row['id']} {row['file']}:{row['line']} {row['test']} "
                   f"({time.time() - started:.0f} s) {detail}".rstrip(), flush=True)
 
-    # A mutant run is mostly one Verilator process and one simulation, so one runs per job, the
-    # slowest first by the baseline's build and test times.
+    # The slowest mutants start first, by the baseline's build and test times. Near the end, when
+    # fewer mutants than jobs are left, their compiles take the tokens that are free.
     def expected_seconds(row):
         return seconds.get(row["test"].split(":")[0], 0.0) + seconds.get(row["test"], 0.0)
 

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
+import heapq
+import itertools
 import os
 import pathlib
 import re
+import select
 import shutil
 import signal
 import subprocess
@@ -13,17 +15,19 @@ import time
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# Top-level folders come first, so their long builds and tests start before the unit benches.
 TEST_ROOTS = ("dv/tb", "dv/unit")
 KNOWN_FAILURES = "dv/known_failures.txt"
 COMPILER_CACHE = ROOT / "build/ccache"
+TIMES = "times.tsv"
+SECONDS_PER_SOURCE_BYTE = 1e-3
 ERROR_LINE = re.compile(r"(\[[^]]*\] )?%Error")
 
 # Line, branch and cover-property counts, with the testbench itself left out.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
 
 VERILATOR_FLAGS = [
-    "--binary",
+    "--main",
+    "--exe",
     "--timing",
     "--assert",
     "-Wall",
@@ -31,7 +35,11 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-O2",
+    "--output-groups", "0",
 ]
+
+# Options of the C++ compile, passed to Verilator's make
+COMPILE_OPTIONS = []
 
 
 def test_folders(root):
@@ -83,32 +91,79 @@ def compiler_environment(root):
     return environment
 
 
-def build(root, folder, build_dir, jobs, log_path, extra_flags=()):
-    """Build one test folder; return the simulator path, or None with the log holding the reason."""
+class JobServer:
+    """GNU make's job server: a pipe of tokens that every build's make and every test draw from."""
+
+    def __init__(self, count):
+        self.count = count
+        self.read_fd, self.write_fd = os.pipe()
+        os.write(self.write_fd, b"+" * count)
+
+    def acquire(self):
+        # Make sets the pipe non-blocking, so wait until a token can be read.
+        while True:
+            select.select([self.read_fd], [], [])
+            try:
+                return os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+
+    def release(self, token):
+        os.write(self.write_fd, token)
+
+    def environment(self, environment):
+        environment = dict(environment)
+        environment["MAKEFLAGS"] = f"-j{self.count} --jobserver-auth={self.read_fd},{self.write_fd}"
+        return environment
+
+
+def build(root, folder, build_dir, jobs, log_path, extra_flags=(), job_server=None):
+    """Build one test folder; return the simulator path, or None with the log holding the reason.
+
+    The caller holds one token for Verilator and make. Make draws its further compile jobs from the
+    job server, or runs at most jobs of them when it is given none."""
     model_dir = pathlib.Path(os.path.relpath(build_dir / folder, root))
     (root / model_dir).mkdir(parents=True, exist_ok=True)
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, *extra_flags, "-j", str(jobs),
-               "-f", f"{folder}/files.f", "-Mdir", str(model_dir), "-o", "simulator"]
+    top = read_top(root, folder)
+    environment = compiler_environment(root)
+    make = ["make", "-C", str(model_dir), "-f", f"V{top}.mk", *COMPILE_OPTIONS]
+    if job_server:
+        environment = job_server.environment(environment)
+    else:
+        make.insert(1, f"-j{jobs}")
+    commands = [["verilator", *VERILATOR_FLAGS, *extra_flags, "-f", f"{folder}/files.f",
+                 "-Mdir", str(model_dir), "-o", "simulator"], make]
+    descriptors = (job_server.read_fd, job_server.write_fd) if job_server else ()
     with open(log_path, "w") as log:
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        try:
-            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    env=compiler_environment(root))
-        except FileNotFoundError as error:
-            log.write(f"{error}\n")
-            return None
+        for command in commands:
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            try:
+                result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                        env=environment, pass_fds=descriptors)
+            except FileNotFoundError as error:
+                log.write(f"{error}\n")
+                return None
+            if result.returncode != 0:
+                return None
     binary = root / model_dir / "simulator"
-    if result.returncode != 0 or not binary.exists():
-        return None
-    return binary
+    return binary if binary.exists() else None
+
+
+def read_top(root, folder):
+    words = (root / folder / "files.f").read_text().split()
+    for option, value in zip(words, words[1:]):
+        if option in ("--top-module", "--top"):
+            return value
+    sys.exit(f"{folder}/files.f names no --top-module")
 
 
 def run_test(root, folder, binary, name, plusargs, timeout, log_path, extra_plusargs=()):
     """Run one test; return (status, detail) with status PASS, FAIL or TIMEOUT."""
-    command = [str(binary), *plusargs, "+verilator+rand+reset+2",
-               f"+verilator+seed+{test_seed(folder, name)}", *extra_plusargs]
+    seed = [] if any(p.startswith("+verilator+seed+") for p in plusargs) else [
+        f"+verilator+seed+{test_seed(folder, name)}"]
+    command = [str(binary), *plusargs, "+verilator+rand+reset+2", *seed, *extra_plusargs]
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
@@ -139,6 +194,52 @@ def run_test(root, folder, binary, name, plusargs, timeout, log_path, extra_plus
     return "PASS", ""
 
 
+def source_bytes(root, filelist, seen=None):
+    """Return the size of the sources that a file list names, following -f."""
+    seen = set() if seen is None else seen
+    total = 0
+    words = (root / filelist).read_text().split()
+    for index, word in enumerate(words):
+        if index and words[index - 1] == "-f":
+            total += source_bytes(root, word, seen)
+        elif word.endswith((".sv", ".v", ".c")) and word not in seen and (root / word).exists():
+            seen.add(word)
+            total += (root / word).stat().st_size
+    return total
+
+
+def expected_seconds(build_dir, plan):
+    """Return {(folder, test or "-" for the build): seconds} from the last run's times, else estimates.
+
+    Without times a build is estimated from the size of its sources and a test as zero, so the builds
+    start first, the largest first."""
+    history = {}
+    path = build_dir / TIMES
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("\t")
+            if len(words) == 3:
+                history[(words[0], words[1])] = float(words[2])
+    expected = dict(history)
+    for folder in plan:
+        if (folder, "-") not in expected:
+            expected[(folder, "-")] = source_bytes(ROOT, f"{folder}/files.f") * SECONDS_PER_SOURCE_BYTE
+    return history, expected
+
+
+def write_times(build_dir, history, seconds):
+    """Keep the last test times, and the longest build time, since a build that finds its objects up to
+    date says nothing about a clean one."""
+    times = {**history, **seconds}
+    for key in seconds:
+        if key[1] == "-":
+            times[key] = max(seconds[key], history.get(key, 0.0))
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / TIMES, "w") as out:
+        for (folder, name), value in sorted(times.items()):
+            out.write(f"{folder}\t{name}\t{value:.1f}\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", help="run only the tests of this name")
@@ -157,7 +258,6 @@ def main():
         build_dir = ROOT / args.coverage
         build_flags = COVERAGE_FLAGS
         coverage_dir = build_dir / "data"
-        shutil.rmtree(coverage_dir, ignore_errors=True)
     log_dir = build_dir / "logs"
     log_name = f"{args.coverage or args.build}/logs"
     known = read_known_failures(ROOT)
@@ -179,6 +279,13 @@ def main():
             plan[folder] = tests
         elif not args.test:
             broken.append((folder, "tests.txt lists no test"))
+    # Old data of the selected tests goes, so a test that now fails leaves none behind.
+    if coverage_dir and not args.dir and not args.test:
+        shutil.rmtree(coverage_dir, ignore_errors=True)
+    elif coverage_dir:
+        for folder, tests in plan.items():
+            for name, _ in tests:
+                (coverage_dir / folder / f"{name}.dat").unlink(missing_ok=True)
     if not plan and not broken:
         print("no test matches the selection")
         print("0 passed, 0 failed")
@@ -199,17 +306,19 @@ def main():
             text = f"{status:8}{folder} {name} ({seconds:.1f} s)"
             print(text + (f" {detail}" if detail else ""), flush=True)
 
-    def build_and_run(folder, tests, runner, build_jobs):
+    def build_folder(folder, tests):
         started = time.time()
-        binary = build(ROOT, folder, build_dir, build_jobs, log_dir / folder / "build.log", build_flags)
+        binary = build(ROOT, folder, build_dir, jobs, log_dir / folder / "build.log", build_flags, server)
+        seconds[(folder, "-")] = time.time() - started
         with lock:
-            print(f"{'note':8}{folder} built in {time.time() - started:.1f} s", flush=True)
+            print(f"{'note':8}{folder} built in {seconds[(folder, '-')]:.1f} s", flush=True)
         if binary is None:
             for name, _ in tests:
                 report(folder, name, "FAIL", f"build failed, see {log_name}/{folder}/build.log",
                        time.time() - started)
-            return []
-        return [runner.submit(run_one, folder, binary, name, plusargs) for name, plusargs in tests]
+            return
+        for name, plusargs in tests:
+            queue(expected.get((folder, name), 0.0), run_one, folder, binary, name, plusargs)
 
     def run_one(folder, binary, name, plusargs):
         started = time.time()
@@ -220,6 +329,7 @@ def main():
             coverage_plusargs = [f"+verilator+coverage+file+{data}"]
         status, detail = run_test(ROOT, folder, binary, name, plusargs, args.timeout,
                                   log_dir / folder / f"{name}.log", coverage_plusargs)
+        seconds[(folder, name)] = time.time() - started
 
         # A passing run writes its data at the end, and a failing one ends in $fatal and writes none.
         if coverage_dir and status == "PASS" and not data.exists():
@@ -229,16 +339,48 @@ def main():
     for folder, reason in broken:
         report(folder, "-", "FAIL", reason, 0.0)
 
+    # SCHEDULE
+    # Every build and every test holds one token of the job server, and a build's make draws its
+    # further compiles from the same tokens. Of the waiting work the longest goes first, and a build
+    # counts with its longest test, which can start only once the build is done.
     jobs = max(1, args.jobs)
-    builders = max(1, min(len(plan), jobs))
-    build_jobs = max(1, 2 * jobs // builders)
-    with concurrent.futures.ThreadPoolExecutor(jobs) as runner, \
-            concurrent.futures.ThreadPoolExecutor(builders) as builder:
-        builds = [builder.submit(build_and_run, folder, tests, runner, build_jobs)
-                  for folder, tests in plan.items()]
-        runs = [run for done in builds for run in done.result()]
-        for run in runs:
-            run.result()
+    server = JobServer(jobs)
+    history, expected = expected_seconds(build_dir, plan)
+    seconds = {}
+    waiting = []
+    order = itertools.count()
+    condition = threading.Condition()
+    outstanding = 0
+
+    def queue(priority, action, *arguments):
+        nonlocal outstanding
+        with condition:
+            heapq.heappush(waiting, (-priority, next(order), action, arguments))
+            outstanding += 1
+            condition.notify_all()
+
+    def start(action, arguments, token):
+        nonlocal outstanding
+        try:
+            action(*arguments)
+        finally:
+            server.release(token)
+            with condition:
+                outstanding -= 1
+                condition.notify_all()
+
+    for folder, tests in plan.items():
+        longest = max(expected.get((folder, name), 0.0) for name, _ in tests)
+        queue(expected[(folder, "-")] + longest, build_folder, folder, tests)
+    while True:
+        with condition:
+            condition.wait_for(lambda: waiting or outstanding == 0)
+            if not waiting:
+                break
+            _, _, action, arguments = heapq.heappop(waiting)
+        token = server.acquire()
+        threading.Thread(target=start, args=(action, arguments, token)).start()
+    write_times(build_dir, history, seconds)
 
     # SUMMARY
     passed = outcomes.count("PASS")
