@@ -38,8 +38,9 @@ VERILATOR_FLAGS = [
     "--output-groups", "0",
 ]
 
-# Options of the C++ compile, passed to Verilator's make
-COMPILE_OPTIONS = []
+# Verilator's default of -Os for the fast-path code costs about three times the compile time of -O1
+# on these benches and runs no faster.
+COMPILE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
 
 def test_folders(root):
