@@ -1216,32 +1216,57 @@ None of these runs showed a fault of the design.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of ``rtl/`` over every unit and top-level test,
-and checks that the test plan's cover points are hit. It builds each test folder once with
-``--coverage-line --coverage-user`` and runs every test of the folder from that build, so one run
-gives both the test results, printed as by ``make test``, and the coverage. CI runs it in place of
-``make test``. ``dv/coverage/testbench.vlt`` turns coverage off for everything under ``dv/``, so the
-testbench, the model and the checkers add no line or branch points. The cover points are counted as
-user coverage all the same.
+``make coverage`` measures line and branch coverage of the RTL of each of the three blocks: the
+traffic manager, the replication engine (``mlw_frer_v16``) and the scheduled-traffic egress
+(``mlw_tas``). It also checks that the cover points of all three are hit. It builds each test folder
+once with ``--coverage-line --coverage-user`` and runs every test of the folder from that build, so
+one run gives both the test results, printed as by ``make test``, and the coverage. CI runs it in
+place of ``make test``. ``dv/coverage/testbench.vlt`` turns coverage off for everything under
+``dv/``, so the testbench, the model and the checkers add no line or branch points. The cover points
+of ``mlw_tm_cover`` are counted as user coverage all the same.
 
 Every test writes its own data file. A failing test ends in ``$fatal`` and writes none, so only
-passing tests count, and a test listed in the known failures adds nothing. ``scripts/coverage_report.py``
-merges the files. One source line appears in several builds, unit benches and parameter sets, under
+passing tests count. ``scripts/coverage_report.py`` merges the files block by block. A block's
+files are those its file lists name (``rtl/mlw_tm_v16.f``, ``rtl/mlw_tm_v8.f`` and
+``rtl/mlw_tm_small.f`` for the traffic manager, ``rtl/mlw_frer_v16.f`` and ``rtl/mlw_tas.f`` for the
+other two), and a test belongs to a block when its data holds a point of a file that only that
+block uses. A shared file such as ``mlw_fifo`` is therefore measured in each block from that block's
+own tests. One source line appears in several builds, unit benches and parameter sets, under
 different instance paths and module names (``mlw_egress_port__L4``), so the script drops both and a
 point counts as hit when any copy of it was hit. It then removes the excluded points and takes the
-figures from ``verilator_coverage``. Verilator has a line point for each block of statements and each
-case item, and a branch point for each side of an ``if`` and of a ``?:``.
+figures from ``verilator_coverage``.
 
-The target passes when:
+Verilator counts points, not source lines. A line point is placed on each block of statements that
+runs as a whole: the body of every process and function, of every ``else if`` arm and of every
+``case`` item. The point carries the line range of its block, so one hit point marks all the lines
+of that block as run. A branch point is placed on each side of every ``if`` (including an ``if``
+without ``else``) and of every ``?:``. Continuous assignments, declarations and the conditions
+themselves have no point of their own.
+
+The target passes when, for each block:
 
 * at least 90% of the line points are hit;
 * at least 90% of the branch points are hit;
-* every cover point of ``mlw_tm_cover`` is hit at least once.
+* every cover point is hit at least once.
 
-A cover point missing from the data fails as well, because it means the checker was not built in.
-The figures before the exclusions are printed too. The annotated sources are written to
-``<build>/coverage/annotated``, and the tests that hit each cover point to
+It fails as well when a test that is not a known failure left no data file, when a passing test left
+no log, and when a cover point is missing from the data, which means its checker or counter was not
+built in. The figures before the exclusions are printed too. The annotated sources are written to
+``<build>/coverage/annotated_<block>``, and the tests that hit each cover point to
 ``<build>/coverage/cover_points.txt``.
+
+Each block counts its cover points in its own way:
+
+============================ ======================================================================
+block                        cover points
+============================ ======================================================================
+traffic manager              the cover properties of ``mlw_tm_cover``, read from the data files
+replication engine           the names passed to ``hit()`` in ``mlw_frer_model_pkg`` and
+                             ``mlw_frer_harness``, read from the ``cover <name>`` figures that
+                             every passing test prints
+scheduled-traffic egress     the counts of the ``cover counts`` figure of ``mlw_tb_tas``, which every
+                             passing test prints
+============================ ======================================================================
 
 Exclusions
 ~~~~~~~~~~
@@ -1257,8 +1282,8 @@ longer matches anything is printed as a note. The file now excludes:
 * the pointer function of ``mlw_fifo``, whose wrap branch Verilator counts after its ``return``, so
   it reads zero although the wrap is taken.
 
-Cover points
-~~~~~~~~~~~~
+Traffic manager cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mlw_tm_cover`` is bound to ``mlw_tm`` and holds one cover property per corner case. It reads the
 top's nets and four internal nets (``u_cell_buffer.bank_ready``,
@@ -1294,16 +1319,31 @@ cover point                         event
 ``cover_error_keep``                an ingress frame with a bad tkeep
 =================================== ==========================================================================
 
-The figures below come from ``make coverage`` as ``.ci/run`` calls it on the 8-core machine, over
-the 161 tests that passed. The failing and the known failing test wrote no data.
+The traffic manager's figures below come from the last full ``make coverage`` run of ``.ci/run`` on
+the 8-core machine, over the 161 tests that passed, when the report still measured all of ``rtl/`` as
+one and counted ``mlw_tm_cover`` only. The figures of the two further blocks come from
+``scripts/run_tests.py --coverage`` on their four folders (dv/tb/frer, dv/unit/frer, dv/tb/tas and
+dv/unit/tas) followed by ``scripts/coverage_report.py``, as ``make coverage`` runs them. The failing
+and the known failing tests wrote no data.
 
-======================= ================================================= ========
-figure                  result                                            target
-======================= ================================================= ========
-line points             435 of 435 (100.0%), and 99.3% before exclusions  90%
-branch points           642 of 644 (99.7%), and 99.5% before exclusions   90%
-cover points            14 of 14 hit                                      all
-======================= ================================================= ========
+========================== ============================================= ========
+figure                     result                                        target
+========================== ============================================= ========
+traffic manager lines      435 of 435 (100.0%), 99.3% before exclusions  90%
+traffic manager branches   642 of 644 (99.7%), 99.5% before exclusions   90%
+traffic manager cover      14 of 14 hit                                  all
+replication engine lines   92 of 92 (100.0%)                             90%
+replication branches       141 of 142 (99.3%), 98.6% before exclusions   90%
+replication cover          36 of 37 hit, ``timeout_meets_control_write`` all
+                           not hit by any test
+scheduled-traffic lines    130 of 132 (98.5%), no exclusions             90%
+scheduled-traffic branches 126 of 128 (98.4%), no exclusions             90%
+scheduled-traffic cover    10 of 10 hit                                  all
+========================== ============================================= ========
+
+``timeout_meets_control_write`` (a recovery timeout that the model cancels because the stream's
+control register was written) is counted by the replication engine's model, but no test of the list
+reaches it, so ``make coverage`` fails on it until a test does.
 
 The run took 2,661 s of wall time while niced synthesis runs shared the machine. Building the
 test folders takes most of it. A coverage build of the small top level took 184 s of CPU time
@@ -1311,6 +1351,61 @@ against 165 s for the plain build, so running the tests from the coverage build 
 tenth more than ``make test`` alone. ``cover_write_avoids_read_bank`` is hit only by
 small_full_buffer_reads, because pushout keeps H shared cells free and the allocator spreads the
 free cells over the banks in every other test.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make formal``, ``make coverage`` and ``make mutants``
+in that order. ``make coverage`` gives the test results as well, so every test runs once, from its
+coverage build. ``make lint`` also runs ``verible-verilog-format --verify`` on every file in
+``rtl/`` and fails on a file that Verible's default settings would change.
+
+Builds and runs
+~~~~~~~~~~~~~~~
+
+``scripts/run_tests.py`` verilates and compiles each test folder once and runs every test of the
+folder from that build. The machine's jobs (``JOBS``, all cores by default) are handed out through a
+GNU make job server. Each Verilator run, each test and each make holds one token, and every make
+draws its further compile jobs from the same pipe, so a large build takes up the cores that the tests
+leave free and the machine is never oversubscribed. Of the work that waits, the longest goes first.
+A build counts with its longest test, because that test can only start when the build is done. The
+times come from ``<build>/times.tsv``, which every run writes. Without it a build is estimated from
+the size of its sources, so the builds start first, the largest first. Each build prints its wall
+time and its CPU seconds.
+
+Three settings shorten the builds without changing what is checked:
+
+* the generated C++ is compiled at ``-O1`` instead of Verilator's ``-Os``;
+* every generated file is compiled on its own (``--output-groups 0``) with Verilator's precompiled
+  header, so a build spreads over the free jobs and a change recompiles only the files it touches;
+* ccache is used whenever it is installed (``.ci/run`` installs it), with its cache in
+  ``build/ccache``. The Verilator run-time objects are shared by every folder, and a mutant build
+  finds every object of the coverage build that its fault does not change.
+
+The compile level was chosen on the coverage builds of two folders, one job each, while the machine
+was shared with other work. CPU seconds are user plus system time.
+
+================================ ================ ================ ================
+measurement                      ``-Os``          ``-O1``          ``-O0``
+================================ ================ ================ ================
+dv/tb/tas build                  420 s, grouped   172 s            143 s
+                                 449 s, per file
+dv/tb/v16 build                  not finished     416 s            246 s
+tas_random_lists_a run           5.3 s            4.7 s            19.5 s
+v16_cut_through run              not run          15.3 s           68.6 s
+================================ ================ ================ ================
+
+The ``-Os`` build of dv/tb/v16 was stopped after 20 minutes, while still in the first of its files.
+
+Mutants
+~~~~~~~
+
+``make mutants`` builds into ``build/mutants/<id>/build/coverage`` with the coverage flags, the
+layout and the flags of ``make coverage``, so after a coverage run the baseline builds come from the
+cache. Each mutant holds one token while it is built and run, and its make takes further tokens once
+fewer mutants than jobs are left. In a trial on dv/unit/egress the coverage build took 174 s, the
+baseline build from the cache 19 s, and M003 (build, run and kill) 41 s, with 5 of 78 compiles
+missing the cache.
 
 Scheduled-traffic egress
 ------------------------

@@ -118,11 +118,20 @@ class JobServer:
         return environment
 
 
-def build(root, folder, build_dir, jobs, log_path, extra_flags=(), job_server=None):
+def run_counted(command, **options):
+    """Run a command to its end; return its exit code and the CPU seconds of it and its children."""
+    process = subprocess.Popen(command, **options)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
+def build(root, folder, build_dir, jobs, log_path, extra_flags=(), job_server=None, usage=None):
     """Build one test folder; return the simulator path, or None with the log holding the reason.
 
     The caller holds one token for Verilator and make. Make draws its further compile jobs from the
-    job server, or runs at most jobs of them when it is given none."""
+    job server, or runs at most jobs of them when it is given none. The CPU seconds of the build go
+    into usage when it is given."""
     model_dir = pathlib.Path(os.path.relpath(build_dir / folder, root))
     (root / model_dir).mkdir(parents=True, exist_ok=True)
     log_path.parent.mkdir(parents=True, exist_ok=True)
@@ -136,17 +145,21 @@ def build(root, folder, build_dir, jobs, log_path, extra_flags=(), job_server=No
     commands = [["verilator", *VERILATOR_FLAGS, *extra_flags, "-f", f"{folder}/files.f",
                  "-Mdir", str(model_dir), "-o", "simulator"], make]
     descriptors = (job_server.read_fd, job_server.write_fd) if job_server else ()
+    cpu = 0.0
     with open(log_path, "w") as log:
         for command in commands:
             log.write(" ".join(command) + "\n")
             log.flush()
             try:
-                result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                        env=environment, pass_fds=descriptors)
+                code, seconds = run_counted(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                            env=environment, pass_fds=descriptors)
             except FileNotFoundError as error:
                 log.write(f"{error}\n")
                 return None
-            if result.returncode != 0:
+            cpu += seconds
+            if usage is not None:
+                usage["cpu"] = cpu
+            if code != 0:
                 return None
     binary = root / model_dir / "simulator"
     return binary if binary.exists() else None
@@ -244,7 +257,7 @@ def write_times(build_dir, history, seconds):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--test", help="run only the tests of this name")
-    parser.add_argument("--dir", help="run only this test folder")
+    parser.add_argument("--dir", action="append", help="run only this test folder (may be repeated)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=float, default=600.0, help="wall-clock limit per test in seconds")
     parser.add_argument("--build", default="build")
@@ -266,8 +279,8 @@ def main():
     # SELECTION
     folders = test_folders(ROOT)
     if args.dir:
-        wanted = args.dir.rstrip("/")
-        folders = [f for f in folders if wanted in (f, f.split("/", 1)[1], f.rsplit("/", 1)[1])]
+        wanted = {name.rstrip("/") for name in args.dir}
+        folders = [f for f in folders if wanted & {f, f.split("/", 1)[1], f.rsplit("/", 1)[1]}]
     plan = {}
     broken = []
     for folder in folders:
@@ -309,10 +322,13 @@ def main():
 
     def build_folder(folder, tests):
         started = time.time()
-        binary = build(ROOT, folder, build_dir, jobs, log_dir / folder / "build.log", build_flags, server)
+        usage = {"cpu": 0.0}
+        binary = build(ROOT, folder, build_dir, jobs, log_dir / folder / "build.log", build_flags, server,
+                       usage)
         seconds[(folder, "-")] = time.time() - started
         with lock:
-            print(f"{'note':8}{folder} built in {seconds[(folder, '-')]:.1f} s", flush=True)
+            print(f"{'note':8}{folder} built in {seconds[(folder, '-')]:.1f} s, "
+                  f"{usage['cpu']:.1f} s of CPU", flush=True)
         if binary is None:
             for name, _ in tests:
                 report(folder, name, "FAIL", f"build failed, see {log_name}/{folder}/build.log",
