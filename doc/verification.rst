@@ -1261,8 +1261,8 @@ Each block counts its cover points in its own way:
 block                        cover points
 ============================ ======================================================================
 traffic manager              the cover properties of ``mlw_tm_cover``, read from the data files
-replication engine           the names passed to ``hit()`` in ``mlw_frer_model_pkg`` and
-                             ``mlw_frer_harness``, read from the ``cover <name>`` figures that
+replication engine           the names passed to ``hit()`` in ``mlw_frer_model_pkg`` and the
+                             replication testbench, read from the ``cover <name>`` figures that
                              every passing test prints
 scheduled-traffic egress     the counts of the ``cover counts`` figure of ``mlw_tb_tas``, which every
                              passing test prints

@@ -26,7 +26,7 @@ BLOCKS = {
 # The traffic manager's are cover properties, counted by Verilator as user points. The two further
 # blocks' testbenches count theirs and print them as figures at the end of every passing test.
 TM_COVER_CHECKER = "dv/checkers/mlw_tm_cover.sv"
-FRER_COVER_SOURCES = ["dv/model/mlw_frer_model_pkg.sv", "dv/tb/frer/mlw_frer_harness.sv"]
+FRER_COVER_SOURCES = ["dv/model/mlw_frer_model_pkg.sv", "dv/tb/mlw_tb_frer.sv", "dv/tb/frer/*.sv"]
 TAS_COVER_SOURCE = "dv/tb/mlw_tb_tas.sv"
 FIGURE_LINE = re.compile(r"FIGURE \[[^]]*\] (.*?): (.*)$")
 
@@ -141,8 +141,8 @@ def tm_cover_labels():
 def frer_cover_labels():
     """Return the names that the replication testbench and model pass to hit()."""
     labels = []
-    for source in FRER_COVER_SOURCES:
-        text = (ROOT / source).read_text()
+    for source in sorted(path for pattern in FRER_COVER_SOURCES for path in ROOT.glob(pattern)):
+        text = source.read_text()
         for call in re.findall(r"\bhit\(([^;]*?)\);", text):
             labels += [name for name in re.findall(r'"(\w+)"', call) if name not in labels]
     return labels

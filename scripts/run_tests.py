@@ -136,6 +136,9 @@ def build(root, folder, build_dir, jobs, log_path, extra_flags=(), job_server=No
     (root / model_dir).mkdir(parents=True, exist_ok=True)
     log_path.parent.mkdir(parents=True, exist_ok=True)
     top = read_top(root, folder)
+    if top is None:
+        log_path.write_text(f"{folder}/files.f names no --top-module\n")
+        return None
     environment = compiler_environment(root)
     make = ["make", "-C", str(model_dir), "-f", f"V{top}.mk", *COMPILE_OPTIONS]
     if job_server:
@@ -170,7 +173,7 @@ def read_top(root, folder):
     for option, value in zip(words, words[1:]):
         if option in ("--top-module", "--top"):
             return value
-    sys.exit(f"{folder}/files.f names no --top-module")
+    return None
 
 
 def run_test(root, folder, binary, name, plusargs, timeout, log_path, extra_plusargs=()):
@@ -380,6 +383,9 @@ def main():
         nonlocal outstanding
         try:
             action(*arguments)
+        except BaseException as error:  # a runner fault must show as a failure, never as a pass
+            report(arguments[0], arguments[2] if action is run_one else "-", "FAIL",
+                   f"runner error: {error!r}", 0.0)
         finally:
             server.release(token)
             with condition:
