@@ -1407,6 +1407,34 @@ fewer mutants than jobs are left. In a trial on dv/unit/egress the coverage buil
 baseline build from the cache 19 s, and M003 (build, run and kill) 41 s, with 5 of 78 compiles
 missing the cache.
 
+Run time
+~~~~~~~~
+
+The last full ``.ci/run`` before these changes took 57 minutes on the 8-core machine: lint 9 s,
+elaboration 34 s, proofs 131 s, coverage 2,234 s and mutants 1,038 s. Each build then ran with two
+jobs on Verilator's concatenated groups at ``-Os``. The new run has not been timed as a whole yet.
+The estimate below adds up CPU seconds and divides them by the cores, so it assumes that the job
+server keeps every core busy. The longest single piece, a V16 soak run of about two minutes, is far
+shorter than any total.
+
+============================= ==================================================== ============
+part                          basis                                                CPU seconds
+============================= ==================================================== ============
+lint, elaboration, proofs     174 s of wall time in the last full run on 8 cores   about 1,000
+coverage builds               6 folders measured (tas 172, v16 416, small 247,     about 5,000
+                              admission 294, queue_manager 196, unit frer 72),
+                              the other 14 fitted on the size of their generated
+                              C++, less the shared run-time objects from ccache
+coverage runs                 dv/tb/v16 (285 for its 11 tests), dv/tb/tas,         about 2,500
+                              dv/tb/frer, small_units and soak_small measured,
+                              the other folders estimated from their cycle counts
+mutants                       M003 took 67 s of CPU with its baseline from the     about 2,600
+                              cache, times 39 rows
+total                                                                              about 11,100
+============================= ==================================================== ============
+
+That gives about 23 minutes on the 8-core machine and about 93 minutes on two cores.
+
 Scheduled-traffic egress
 ------------------------
 
