@@ -1421,19 +1421,20 @@ shorter than any total.
 part                          basis                                                CPU seconds
 ============================= ==================================================== ============
 lint, elaboration, proofs     174 s of wall time in the last full run on 8 cores   about 1,000
-coverage builds               6 folders measured (tas 172, v16 416, small 247,     about 5,000
-                              admission 294, queue_manager 196, unit frer 72),
-                              the other 14 fitted on the size of their generated
-                              C++, less the shared run-time objects from ccache
+coverage builds               7 folders measured (tas 172, v16 416, pushout_v16    about 5,500
+                              507, small 247, admission 294, queue_manager 196,
+                              unit frer 72), the other 13 fitted on the size of
+                              their generated C++, less the shared run-time
+                              objects from ccache
 coverage runs                 dv/tb/v16 (285 for its 11 tests), dv/tb/tas,         about 2,500
                               dv/tb/frer, small_units and soak_small measured,
                               the other folders estimated from their cycle counts
 mutants                       M003 took 67 s of CPU with its baseline from the     about 2,600
                               cache, times 39 rows
-total                                                                              about 11,100
+total                                                                              about 11,600
 ============================= ==================================================== ============
 
-That gives about 23 minutes on the 8-core machine and about 93 minutes on two cores.
+That gives about 24 minutes on the 8-core machine and about 97 minutes on two cores.
 
 Scheduled-traffic egress
 ------------------------
