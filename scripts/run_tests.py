@@ -296,6 +296,7 @@ def main():
             plan[folder] = tests
         elif not args.test:
             broken.append((folder, "tests.txt lists no test"))
+
     # Old data of the selected tests goes, so a test that now fails leaves none behind.
     if coverage_dir and not args.dir and not args.test:
         shutil.rmtree(coverage_dir, ignore_errors=True)
