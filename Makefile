@@ -75,7 +75,7 @@ elab-%-macros:
 # SIMULATION
 test:
 	@python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build $(BUILD) \
-	  $(if $(TEST),--test $(TEST)) $(if $(DIR),--dir $(DIR))
+	  $(if $(TEST),--test $(TEST)) $(foreach dir,$(DIR),--dir $(dir))
 
 # COVERAGE
 # One coverage build per test folder, whose runs also give the test results.
