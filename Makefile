@@ -24,7 +24,7 @@ frer_TOP := mlw_frer_v16
 tas_FILELIST := rtl/mlw_tas.f
 tas_TOP := mlw_tas
 
-LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_CHECKS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) lint-format
 ELAB_CHECKS := $(foreach b,$(BUILDS),elab-$(b)) elab-v16-macros elab-v8-macros
 SRAM_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 
@@ -49,6 +49,11 @@ lint:
 lint-verilator-%:
 	$(call check,verilator --lint-only -Wall scripts/lint_waivers.vlt -f $($*_FILELIST) --top-module $($*_TOP) $($*_PARAMS),$(BUILD)/lint/verilator-$*.log)
 
+# Every RTL file must already be in Verible's default format. A file that fails to parse fails too.
+lint-format:
+	$(call check,(status=0; for file in $(sort $(wildcard rtl/*.sv)); do \
+	  verible-verilog-format --verify $$file || status=1; done; exit $$status),$(BUILD)/lint/format.log)
+
 # Slang's default set, and the unassigned and undriven checks of its unused group.
 lint-slang-%:
 	$(call check,slang -f $($*_FILELIST) --top $($*_TOP) $($*_PARAMS) -Wunassigned-variable -Wundriven-net -Wundriven-port -Werror,$(BUILD)/lint/slang-$*.log)
@@ -70,7 +75,7 @@ elab-%-macros:
 # SIMULATION
 test:
 	@python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build $(BUILD) \
-	  $(if $(TEST),--test $(TEST)) $(if $(DIR),--dir $(DIR))
+	  $(if $(TEST),--test $(TEST)) $(foreach dir,$(DIR),--dir $(dir))
 
 # COVERAGE
 # One coverage build per test folder, whose runs also give the test results.
@@ -82,7 +87,8 @@ BRANCH_TARGET := 90
 coverage:
 	@status=0; \
 	python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --coverage $(COVERAGE_DIR) || status=1; \
-	python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/data --exclusions $(COVERAGE_EXCLUSIONS) \
+	python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/data --logs $(COVERAGE_DIR)/logs \
+	  --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --out $(COVERAGE_DIR) --line-target $(LINE_TARGET) --branch-target $(BRANCH_TARGET) || status=1; \
 	exit $$status
 
