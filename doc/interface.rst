@@ -158,10 +158,10 @@ The protected-class latency bound is the customer's: class 7 sees an enqueue-to-
 of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
 follows. Let a protected-class frame's last ingress beat be accepted in cycle T, with no earlier
 protected-class frame waiting for the same egress port. While the buffer takes cells, the frame is
-appended to its queue at most A = 3 x NUM_PORTS + 4 cycles after T. Its last cell can wait one round
-of the write slot behind an earlier cell of its own frame and one round itself, the protected-class
-frames of other ports can be appended ahead of it, one per cycle, and four cycles of pipeline
-follow. A frame that the port chose before the append is the one frame already in transmission.
+appended to its queue at most A = 3 x NUM_PORTS + 6 cycles after T. Its last cell can wait one round
+of the write slot behind an earlier cell of its own frame and one round itself, each with a cycle
+in the slot's look-ahead stage, the protected-class frames of other ports can be appended ahead of
+it, one per cycle, and four cycles of pipeline follow. A frame that the port chose before the append is the one frame already in transmission.
 
 Let t0 be the cycle in which the port accepts the tlast of the frame it is sending at T, or T when it
 is sending none. The frame that the port starts next counts as already in transmission when t0 is
@@ -175,7 +175,11 @@ Admission
 
 Every cell passes one write slot, one cell per cycle. The slot serves the ports with a ready cell in
 round robin. A cell is ready when eight beats or tlast have been taken. A decision is made for every
-cell. The first cell of a frame decides which copies are accepted, and any cell may drop the whole
+cell, in the cycle in which the cell is written or dropped. That cycle is at the earliest the third
+after the cycle in which the cell's last beat is taken, because a granted cell waits one cycle in a
+look-ahead stage. A port has at most one cell in the slot and its look-ahead stage together, so one
+port alone fills the slot at most every third cycle. Every rule below is taken on the state of the
+decision cycle, with the events of earlier cycles applied. The first cell of a frame decides which copies are accepted, and any cell may drop the whole
 frame. A frame dropped after some of its cells were written gives those cells back at once, and the
 port discards the rest of the frame.
 
@@ -319,6 +323,12 @@ holds a frame, is not a protected-class queue, is not being dequeued by its egre
 cycle, and keeps ``len - head cells >= reserve``. So the protected class is never a victim and no
 queue is pushed below its reserve. A frame whose transmission has started has already left its
 queue, so pushout takes the next frame.
+
+The engine decides in cycle x whether a removal is requested in cycle x+1. It decides on shared free
+of cycle x, which is FREE_CELLS as a read with its setup phase in cycle x returns it, less held of
+cycle x (HELD_CELLS shows it in cycle x+2), together with the cells promised by the requests made up
+to cycle x. A cell written in cycle x is counted in free from cycle x+1, and so is a chain freed in
+cycle x. The cells of a multicast frame count only once the last copy's release has freed them.
 
 V16 keeps Max as the quasi-longest queue. Each append to q and each removal from q compares key[q]
 with key[Max]. A removal from Max itself compares against a runner-up kept by a scan, which visits

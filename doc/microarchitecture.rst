@@ -75,12 +75,19 @@ shared package.
 Write slot
 ~~~~~~~~~~
 
-The ingress registers one granted cell into the slot (``ingress_admission_valid_s1`` and
-``ingress_admission_cell_s1``). A port never has more than one cell in the slot, and a cell stays in
-the slot, unchanged, until it fires.
+The write slot has two register stages. The ingress arbiter grants one ready cell per cycle into
+the look-ahead stage (``ingress_admission_valid_s0`` and ``ingress_admission_cell_s0``). The cell
+moves into the slot (``ingress_admission_valid_s1`` and ``ingress_admission_cell_s1``) at the edge
+where the slot is empty or fires, which the ingress signals with ``ingress_admission_advance_s0``. A
+port never has more than one cell in the two stages, and a cell stays unchanged in each stage until
+it moves on or fires.
 
-* The admission engine answers combinationally from the slot cell and its own registered state.
-  Exactly one of ``admission_ingress_write_s1`` and ``admission_ingress_drop_s1`` is high while the
+* In the look-ahead stage the admission engine registers what depends only on the cell and on the
+  frame in flight on its port: the class decode, the destination mask, the port's frame state and
+  the rests formed from it. Only the cell itself changes its port's frame state, so these values
+  are still exact when the cell is decided, however long it waits.
+* In the slot the admission engine answers combinationally from its look-ahead registers and its
+  own registered state. Exactly one of ``admission_ingress_write_s1`` and ``admission_ingress_drop_s1`` is high while the
   slot is valid. An abort cell (``error`` set) always gets drop. ``admission_ingress_copies_s1`` is
   the frame's accepted copy mask, the same for every cell of the frame, and is valid with write.
   ``admission_ingress_charge_s1`` is the frame's reserve charge and is valid with write on the last
@@ -173,7 +180,8 @@ cycle in which its promise is counted, about ten cycles in this pipeline, as the
 notes derive. We keep H at 32 cells, one maximum frame, or NUM_CELLS / 4 where that is smaller. The
 entry headroom H_e is 2 x NUM_PORTS, raised to 45 - NUM_PORTS for one frame period after a copy is
 refused for want of an entry, so broadcast bursts on every port find room. The admission engine's
-notes derive both values.
+notes derive both values. The look-ahead stage lies before the decision, which
+is still made in the cycle the cell is written, so it adds no cycle to either derivation.
 
 Size
 ~~~~

@@ -114,12 +114,54 @@ The tail-drop check is a compare of shared free with registered totals, and the 
 compare of registered values in the column selected by the charge queue, so no sum over ports is
 formed in the slot cycle.
 
-Slot timing
+Slot stages
 -----------
 
-The ingress fires the slot on the decision in the same cycle, so the decision must fit in one
-cycle. The counter updates that follow it need not, and most of them take the slot one cycle
-later. The decision is registered as the slot outcome (``outcome_q``): the written, first, dropped
+A cell spends at least one cycle in the ingress look-ahead stage (s0) before it is decided in the
+slot (s1). The ingress fires the slot on the decision in the same cycle, so the s1 logic must fit in
+one cycle together with the ingress fire and the cell buffer's write.
+
+========== ===================================================================================
+stage      work
+========== ===================================================================================
+s0         class decode, destination mask, the frame in flight on the cell's port and its rests,
+           registered in ``prepared_q`` when ``ingress_admission_advance_s0`` is high
+s1         column select of the queue tests, candidates, ranks, entry levels with the copies of
+           the slot just before, lowest accepted port, write, drop and charge
+========== ===================================================================================
+
+The queue tests, the pools and the entry levels are read in s1 from registers of the decision cycle,
+so every decision is the one that a single-stage slot would make on the same state. Only the time
+from the grant to the decision grows, by one cycle. ``prepared_q`` holds only values that depend on
+the cell and on its port's frame state. A port has at most one cell in s0 and s1, and its previous
+cell fired at least one edge before the grant, so the port's frame state is final when s0 is
+registered and is changed by nothing but the cell itself while it waits in s1.
+
+We do not select the class column in s0. A column selected there would miss the slot decided in the
+same cycle and the appends, removals, free records and register writes of that cycle. Correcting
+each of the five tests for a written and for a dropped previous cell would need three versions of
+every test bit and of both ranks, while the select in s1 is two gate levels behind the registered
+one-hot class.
+
+The s1 logic holds no chain along the ports:
+
+* The rank of port p among the candidates, and among the candidates outside their entry reserve,
+  is the number of such candidates on lower ports. Both are parallel prefix sums of
+  log2(NUM_PORTS) adder levels of at most five bits.
+* The entry pool register holds the promised entries without the copies accepted by the slot just
+  before (``accepted_d1_q``), which are at most NUM_PORTS. Their count ``k`` is a balanced adder
+  tree. Level ``l`` of the free entries compares ``queue_free_entries`` with the registered promised
+  entries less the released copies plus ``l``, for ``l`` up to 2 x NUM_PORTS - 1, and the shared
+  levels do the same with the held-entry bound added. A copy of rank ``r`` is within the free
+  entries when level ``r + k`` is set, so the previous slot's copies meet a five-bit adder and a
+  multiplexer rather than a wide sum and 16 compares. This is the bounded correction of one entry
+  per accepted copy.
+* The lowest accepted port is ``accepted & ~below``, where ``below`` is the OR of the accepted bits
+  on lower ports, formed in log2(NUM_PORTS) levels.
+* The cell pool needs no correction in s1. ``buffer_free_cells`` is registered by the cell buffer at
+  the edge of every write, so it already counts the cell written by the slot just before.
+
+The decision is registered as the slot outcome (``outcome_q``): the written, first, dropped
 and charged flags, the copy mask and class, the charge queue before and after the slot, and the
 port's written and charged cells and rests.
 
@@ -130,9 +172,9 @@ port's written and charged cells and rests.
   less the append or free record of the current cycle.
 * ``held_cells`` is registered three times, for no slot event, a drop and a charge, and
   ``outcome_q`` selects one.
-* The entry pool registers the copy mask of a written first cell and counts it in the next cycle.
-  Its register holds the promised entries without that mask and without the copies of a dropped
-  frame, which are counted in the next cycle too.
+* The entry pool registers the copy mask of a written first cell and counts it in the next cycle,
+  as described under Slot stages. Its register holds the promised entries without that mask and
+  without the copies of a dropped frame, which are counted in the next cycle too.
 
 Every count that a decision reads therefore equals, in every cycle, the count the engine kept
 before this stage, so no decision changes and the checker's full sums are checked against the same
@@ -150,11 +192,7 @@ The decision itself is kept short as follows:
   followed by a comparator.
 * Each queue also forms ``key > 0`` as one bit, and the slot selects the bit of Max. The zero test
   of the selected key is then out of the slot path.
-* Ranks are thermometer codes shifted along the ports. A rank is below a pool when the pool has a
-  bit the rank lacks, so the ranking needs no adder and no wide compare.
-* Level ``l`` of the free and shared entry pools compares ``queue_free_entries`` with the promised
-  entries plus ``l``, and with the promised entries plus the held-entry bound plus ``l``. Both sums
-  come from flops, so the free-entry count meets one compare and no subtractor.
+* Ranks and the entry levels are formed as described under Slot stages.
 * The cell pool is tested the same way. ``buffer_free_cells`` is compared with ``held_cells``,
   ``held_cells + H``, ``held_cells + need`` and ``held_cells - raise``. The tail-drop compare equals
   ``shared_free >= need`` because the need is never below a maximum frame.
@@ -328,8 +366,11 @@ H must cover the cells written between the cycle a shortage is seen and the cycl
 cells count as free. The trigger is evaluated in cycle x from registered free, the request is
 presented from flops in x+1 and removed at that edge, and the free record follows ``L_free`` cycles
 after the removal, where ``L_free`` is the queue manager's release latency with an empty release
-FIFO. ``buffer_free_cells`` shows the cells one cycle after the record. Up to one cell is written per
-cycle, so with ``D_release`` cycles of waiting in the release FIFO before the pushout port pauses:
+FIFO. ``buffer_free_cells`` shows the cells one cycle after the record. A cell is decided in s1 on
+the shared free of that cycle and written at the same edge, and the slot writes at most one cell per
+cycle. The look-ahead cycle of s0 comes before the decision and reads no pool, so it adds no cell to
+this window. With ``D_release`` cycles of waiting in the release FIFO before the pushout port
+pauses:
 
 ``H >= L_free + D_release + 3``
 
@@ -340,12 +381,14 @@ cells, because 32 would be its whole buffer and no frame outside a reserve could
 
 H_e covers two needs. The first is the entries promised before a pushout's entry is back in
 ``queue_free_entries``. A shortage seen in cycle x gives a removal at the end of x+1 and a free entry
-counted from x+2, and the first cells of cycles x and x+1 can promise up to NUM_PORTS entries each,
-which needs 2 x NUM_PORTS.
+counted from x+2. The first cells decided in s1 in cycles x and x+1 can promise up to NUM_PORTS
+entries each, and the first of them is counted in the entry levels of the next cycle through ``k``.
+A first cell waiting in s0 promises nothing, so this needs 2 x NUM_PORTS as before.
 
 The second is use case 4. At line rate a port ends a 64-byte frame every 43 cycles (84 bytes on the
 wire at 1 Gb/s are 672 ns), and under broadcast overload the ports can end their frames together, so
 up to NUM_PORTS first cells reach the slot in consecutive cycles and each asks for NUM_PORTS entries.
+The two slot stages still pass one cell per cycle, so the burst is as long as before.
 Between bursts the pushouts stop once shared entries are above H_e, so a burst finds about H_e
 shared entries, and the pushouts it starts give back NUM_PORTS - 2 more while it lasts. A copy
 outside its entry reserve is refused once the shared entries are used up. To append one copy per

@@ -48,19 +48,27 @@ flops, so it does not depend on the stream inputs or on the slot answers.
 Write slot
 ----------
 
-The slot is a two-stage pipeline.
+The slot is a three-stage pipeline.
 
 ========= ===================================================================================
 stage     work
 ========= ===================================================================================
-s0        ``mlw_rr_arbiter`` over the port requests, pointer one past the winner
-s1        slot register: the granted port's cell header and a one-hot port select
+grant     ``mlw_rr_arbiter`` over the port requests, pointer one past the winner
+s0        look-ahead register: the granted port's cell header and a one-hot port select
+s1        slot register: the cell of s0, its header and port select, decided and written
 ========= ===================================================================================
 
-The grant is registered when the slot is empty or fires in that cycle, so a new cell can enter at
-the edge where the previous one leaves, and the slot passes one cell per cycle. The port that fires
-has ``in_slot`` set in that cycle and so cannot be granted again at the same edge. A port's cells
-therefore enter at most every second cycle, four times the rate at which a port fills full cells.
+The s0 register takes the s1 cell's place when the slot is empty or fires
+(``ingress_admission_advance_s0``), and the grant is registered into s0 when s0 is empty or
+advances. A new cell can therefore enter each stage at the edge where the previous one leaves, and
+the slot passes one cell per cycle. The admission engine registers its own look-ahead values of the
+s0 cell on the same advance.
+
+``in_slot`` of a port is set at its grant and cleared when its cell fires in s1, so a port has at
+most one cell in s0 and s1 together. The port that fires has ``in_slot`` set in that cycle and so
+cannot be granted at the same edge. A port's cells therefore enter s0 at most every third cycle,
+and at least three ports with ready cells are needed to fill every slot cycle. This is still
+about three times the rate at which a port fills full cells at line rate.
 
 In s1 the answers of the admission engine and the cell buffer are combinational inputs.
 
@@ -69,8 +77,8 @@ In s1 the answers of the admission engine and the cell buffer are combinational 
   staging cells by the registered one-hot port, so the wide path starts at flops.
 * The slot port's head cell leaves its staging FIFO at the fire edge.
 
-Note that ``fire`` depends on the admission decision in the same cycle and enables the slot
-register, the arbiter pointer and the port staging flags. This is the only path from another
+Note that ``fire`` depends on the admission decision in the same cycle and enables the s0 and
+s1 registers, the arbiter pointer and the port staging flags. This is the only path from another
 unit's combinational answer into ingress flops.
 
 Frame state
@@ -106,10 +114,10 @@ dropped cell, cells written    partial chain ``{head, tail, cells}``
 Latency
 ~~~~~~~
 
-Let the last beat of a frame be taken in cycle T. The last cell requests the slot in T+1 and can be
-in the slot in T+2. When the port wins the arbitration at once and the buffer is ready, the frame
-record and the hand-off are driven in T+2. A port waits at most NUM_PORTS-1 other cells for its
-grant, and each of them can wait in the slot for ready. The statistics pulses come one cycle after
+Let the last beat of a frame be taken in cycle T. The last cell requests the slot in T+1, can be in
+s0 in T+2 and in s1 in T+3. When the port wins the arbitration at once and the buffer is ready, the
+frame record and the hand-off are driven in T+3. A port waits at most NUM_PORTS-1 other cells for
+its grant, and each of them can wait in s1 for ready. The statistics pulses come one cycle after
 the beat that decides them.
 
 Drops and errors
