@@ -72,7 +72,6 @@ module mlw_admission
   localparam int unsigned CLASS_INDEX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
   localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES);
   localparam int unsigned HELD_W = COUNT_W + QUEUE_INDEX_W;
-  localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
   localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1);
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
@@ -100,13 +99,6 @@ module mlw_admission
   typedef logic [HELD_W-1:0] held_t;
   typedef logic [COUNT_W:0] amount_t;
 
-  // Reserve not yet consumed, never below zero
-  function automatic held_t unused_reserve(count_t reserve, amount_t consumed);
-    amount_t unused;
-    unused = {1'b0, reserve} - consumed;
-    return ({1'b0, reserve} > consumed) ? held_t'(unused) : '0;
-  endfunction
-
   // STATE
   // The per-queue counters and the held cells take the slot of a cycle one cycle late. The names
   // without the suffix carry the counts with that slot applied, which every decision reads.
@@ -118,12 +110,16 @@ module mlw_admission
   owed_t [NUM_QUEUES-1:0] reserved_rest;
   logic outcome_released;
   logic outcome_charged;
-  held_t held_kept_q;  // held cells by slot outcome
-  held_t held_released_q;
-  held_t held_charged_q;
   held_t held_cells;
-  held_t held_cells_d1_q;
-  held_t held_cells_d2_q;
+  held_t held_cells_d2;
+  count_t free_used;  // used and reserve of the queues that change in this cycle
+  count_t free_reserve;
+  count_t write_reserve;
+  amount_t write_used_mid;
+  held_t write_unused_old;
+  held_t write_unused_new;
+  amount_t release_used;
+  count_t release_reserve;
   logic [DEMAND_W-1:0] demand_q;
 
   // RESERVE WRITES
@@ -137,8 +133,6 @@ module mlw_admission
   count_t write_value_d1;
 
   // KEYS
-  count_t [NUM_QUEUES-1:0] queue_key;
-  logic [NUM_QUEUES-1:0] queue_key_positive;
   queue_index_t max_queue;
   count_t max_key;
   logic max_key_positive;
@@ -201,149 +195,65 @@ module mlw_admission
   assign tail_write = reserve_write && !csr_pushout_enable;
   assign write_queue = csr_admission_reserve_queue[QUEUE_INDEX_W-1:0];
 
-  // QUEUE KEYS
-  // key = len - reserve when the head frame can leave without taking the queue below its reserve.
-  // A head that is not valid is taken as a maximum frame. The queue manager shows a valid head for
-  // every queue that holds a copy, also in the cycle after a removal.
-  always_comb begin
-    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
-      logic [COUNT_W:0] excess;
-      count_t head_cells;
-      excess = {1'b0, queue_length[queue]} - {1'b0, csr_reserve[queue]};
-      head_cells = queue_head_valid[queue] ? count_t'(queue_head[queue].frame.cells) :
-          count_t'(MAX_FRAME_CELLS);
-      queue_key[queue] = '0;
-      if ((queue % NUM_CLASSES) != PROTECTED_CLASS && queue_frames[queue] != '0 && !excess[COUNT_W]
-          && excess[COUNT_W-1:0] >= head_cells) begin
-        queue_key[queue] = excess[COUNT_W-1:0];
-      end
-      queue_key_positive[queue] = (queue_key[queue] != '0);
-    end
-  end
-
-  // VICTIM SELECTION
-  if (EXACT_VICTIM) begin : g_tree
-    mlw_max_tree #(
-        .NUM_QUEUES(NUM_QUEUES)
-    ) u_max_tree (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .queue_key(queue_key),
-        .max_queue(max_queue)
-    );
-  end else begin : g_tracker
-    // verilator lint_off UNUSEDSIGNAL
-    queue_index_t runner_queue;  // read by the checker
-    queue_index_t scan_queue;  // read by the checker
-    // verilator lint_on UNUSEDSIGNAL
-
-    mlw_max_tracker #(
-        .NUM_QUEUES(NUM_QUEUES)
-    ) u_max_tracker (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .queue_key    (queue_key),
-        .append_valid (replicator_queue_append_valid),
-        .append_queue (append_queue),
-        .removal_valid(queue_admission_response_valid && queue_admission_response_done),
-        .removal_queue(queue_admission_response_queue[QUEUE_INDEX_W-1:0]),
-        .max_queue    (max_queue),
-        .runner_queue (runner_queue),
-        .scan_queue   (scan_queue)
-    );
-  end
-
-  // The slot selects one bit of Max, which keeps the key's zero test out of its path.
-  assign max_key = queue_key[max_queue];
-  assign max_key_positive = queue_key_positive[max_queue];
-
-  // HELD CELLS
-  // A running total of max(0, reserve - used) over the queues. The events of a cycle are applied
-  // in the order free record, RESERVE write, slot, so only the slot terms wait for the decision.
-  count_t free_used;
-  count_t free_reserve;
-  held_t free_unused_old;
-  held_t free_unused_new;
-  held_t free_delta;
-  count_t write_used;
-  count_t write_reserve;
-  amount_t write_used_mid;
-  held_t write_unused_old;
-  held_t write_unused_new;
-  held_t write_delta;
-  amount_t release_used;
-  count_t release_reserve;
-  held_t release_unused_old;
-  held_t release_unused_new;
-  held_t release_delta;
-  logic charge_lands;
-
-  assign free_used = used[free_queue];
-  assign free_reserve = csr_reserve[free_queue];
-  assign free_unused_old = unused_reserve(free_reserve, {1'b0, free_used});
-  assign free_unused_new = unused_reserve(free_reserve, {1'b0, free_used} - amount_t'(cells_freed));
-  assign free_delta = free_unused_new - free_unused_old;
-
-  assign write_used = used[write_queue];
-  assign write_reserve = csr_reserve[write_queue];
-  assign write_used_mid = {1'b0, write_used} -
-      ((free_queue == write_queue) ? amount_t'(cells_freed) : '0);
-  assign write_unused_old = unused_reserve(write_reserve, write_used_mid);
-  assign write_unused_new = unused_reserve(csr_admission_reserve_value, write_used_mid);
-  assign write_delta = reserve_write ? write_unused_new - write_unused_old : '0;
-
-  assign release_used = {1'b0, used[slot_charge_queue]} -
-      ((free_queue == slot_charge_queue) ? amount_t'(cells_freed) : '0);
-  assign release_reserve = (reserve_write && write_queue == slot_charge_queue) ?
-      csr_admission_reserve_value : csr_reserve[slot_charge_queue];
-  assign release_unused_old = unused_reserve(release_reserve, release_used);
-  assign release_unused_new = unused_reserve(
-      release_reserve, release_used - amount_t'(slot_charged)
+  // KEYS AND VICTIM
+  mlw_admission_victim #(
+      .NUM_QUEUES  (NUM_QUEUES),
+      .NUM_CLASSES (NUM_CLASSES),
+      .EXACT_VICTIM(EXACT_VICTIM)
+  ) u_victim (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .queue_frames    (queue_frames),
+      .queue_length    (queue_length),
+      .queue_head      (queue_head),
+      .queue_head_valid(queue_head_valid),
+      .csr_reserve     (csr_reserve),
+      .append_valid    (replicator_queue_append_valid),
+      .append_queue    (append_queue),
+      .removal_valid   (queue_admission_response_valid && queue_admission_response_done),
+      .removal_queue   (queue_admission_response_queue[QUEUE_INDEX_W-1:0]),
+      .max_queue       (max_queue),
+      .max_key         (max_key),
+      .max_key_positive(max_key_positive)
   );
-  assign release_delta = release_unused_new - release_unused_old;
 
-  // A cell is charged only below the reserve, so it lowers held by one, unless a RESERVE write
-  // to the same queue in this cycle leaves it at or above the new reserve.
-  assign charge_lands = !(reserve_write && write_charge_hit) ||
-      (write_used_mid < {1'b0, csr_admission_reserve_value});
-
-  // The total is registered for each slot outcome, and the registered outcome picks one.
-  held_t held_cells_base;
-
-  assign held_cells = outcome_released ? held_released_q :
-      outcome_charged ? held_charged_q : held_kept_q;
-  assign held_cells_base = held_cells + free_delta + write_delta;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_kept_q <= held_t'(HELD_RESET);
-      held_released_q <= held_t'(HELD_RESET);
-      held_charged_q <= held_t'(HELD_RESET);
-      held_cells_d1_q <= held_t'(HELD_RESET);
-      held_cells_d2_q <= held_t'(HELD_RESET);
-    end else begin
-      held_kept_q <= held_cells_base;
-      held_released_q <= held_cells_base + release_delta;
-      held_charged_q <= held_cells_base - held_t'(charge_lands);
-      held_cells_d1_q <= held_cells;
-      held_cells_d2_q <= held_cells_d1_q;
-    end
-  end
-
-  // POOLS
-  // The slot compares the free cells with held cells plus each bound, summed from flops, so the
-  // free count meets one compare and no subtractor.
-  held_t free_cells;
-  logic [HELD_W:0] held_headroom;
-  logic [HELD_W:0] held_less_raise;
-
-  assign free_cells = HELD_W'(buffer_free_cells);
-  assign shared_free = (free_cells > held_cells) ? count_t'(free_cells - held_cells) : '0;
-  assign held_headroom = {1'b0, held_cells} + (HELD_W + 1)'(HEADROOM_CELLS);
-  assign held_less_raise = {1'b0, held_cells} - {1'b0, reserve_raise};
-  assign shared_any = free_cells > held_cells;
-  assign shared_above_headroom = {1'b0, free_cells} > held_headroom;
-  assign raised_room = held_less_raise[HELD_W] || ({1'b0, free_cells} > held_less_raise);
+  // HELD CELLS AND POOLS
+  mlw_admission_held #(
+      .NUM_QUEUES    (NUM_QUEUES),
+      .HEADROOM_CELLS(HEADROOM_CELLS),
+      .HELD_RESET    (HELD_RESET)
+  ) u_held (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .buffer_free_cells    (buffer_free_cells),
+      .used                 (used),
+      .csr_reserve          (csr_reserve),
+      .free_queue           (free_queue),
+      .cells_freed          (cells_freed),
+      .reserve_write        (reserve_write),
+      .write_queue          (write_queue),
+      .write_value          (csr_admission_reserve_value),
+      .write_charge_hit     (write_charge_hit),
+      .slot_charge_queue    (slot_charge_queue),
+      .slot_charged         (slot_charged),
+      .reserve_raise        (reserve_raise),
+      .outcome_released     (outcome_released),
+      .outcome_charged      (outcome_charged),
+      .free_used            (free_used),
+      .free_reserve         (free_reserve),
+      .write_reserve        (write_reserve),
+      .write_used_mid       (write_used_mid),
+      .write_unused_old     (write_unused_old),
+      .write_unused_new     (write_unused_new),
+      .release_used         (release_used),
+      .release_reserve      (release_reserve),
+      .held_cells           (held_cells),
+      .held_cells_d2        (held_cells_d2),
+      .shared_free          (shared_free),
+      .shared_any           (shared_any),
+      .shared_above_headroom(shared_above_headroom),
+      .raised_room          (raised_room)
+  );
 
   // SLOT DECISION
   mlw_admission_slot #(
@@ -635,8 +545,7 @@ module mlw_admission
   // HELD_CELLS shows the sum of two cycles earlier, as HELD_ENTRIES does.
   localparam logic [HELD_W-1:0] COUNT_LIMIT = HELD_W'({COUNT_W{1'b1}});
 
-  assign admission_csr_held_cells = (held_cells_d2_q > COUNT_LIMIT) ? '1 :
-      count_t'(held_cells_d2_q);
+  assign admission_csr_held_cells = (held_cells_d2 > COUNT_LIMIT) ? '1 : count_t'(held_cells_d2);
   assign admission_csr_max_queue = queue_id_t'(max_queue);
   assign admission_csr_max_key = max_key;
 

@@ -3,12 +3,14 @@ Admission and pushout engine
 
 The admission engine decides every cell in the write slot, keeps the accounting that those
 decisions need, and drives the pushout port of the queue manager. It is ``mlw_admission`` with
-eight submodules:
+ten submodules:
 
 ============================ =============================================================
 module                       contents
 ============================ =============================================================
-mlw_admission                held cells, pools, queue keys, Max, entry demand, status
+mlw_admission                used and owed of the changed queues, entry demand, status
+mlw_admission_held           held cells and the cell pool tests of the slot
+mlw_admission_victim         queue keys and the Max of either build
 mlw_admission_slot           slot decision, frame in flight per port, rests of frames in
                              flight, tail-drop need, replicator slots, drop statistics
 mlw_admission_queues         registered slot outcome, per-queue counters, queue tests
