@@ -8,7 +8,8 @@ building and testing the units found four more. The later changes to the read pa
 the free records and the admission engine were read the same way, by a reviewer who had only the
 requirements, the plan and the changed documents, and that reading found six more. The plans of
 the frame replication and elimination engine and the scheduled-traffic egress were read the same
-way, and that reading found nineteen more (rows 36 to 54). Each
+way, and that reading found nineteen more (rows 36 to 54). The two-stage write slot was read the
+same way and that reading found three more (rows 55 to 57). Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -590,3 +591,64 @@ The reviewer also recomputed the budgets, and they hold:
        lattice below the base time, with the same remainder engine on the reversed difference, would
        remove it.
      - open
+
+Review of the two-stage write slot
+----------------------------------
+
+The plan to decide each cell one cycle after a look-ahead stage was read by a reviewer who had no
+part in it and had only the requirements, the plan and the documents it changed. The reviewer worked
+these cases through and found no fault in them:
+
+* back-to-back first cells from two ports for one queue one cell below its class limit,
+* a RESERVE write that completes while a first cell waits in the look-ahead stage, and one that
+  completes in the cycle of its decision,
+* one free entry and a broadcast first cell, with and without a copy accepted by the slot just
+  before,
+* a reset with cells of different ports in both stages,
+* H and H_e derived again with the look-ahead cycle.
+
+We added a unit test for each of the first four cases (``slot_limit``, ``slot_reserve``,
+``slot_entries`` and ``slot_reset`` in each build), and they pass. The faults the reviewer showed
+are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 55
+     - The specification said that every admission rule is taken on the state of the decision
+       cycle. In V16 a protected-class first cell for queue 7 is accepted inside its entry reserve
+       in cycle x-1, and a class-0 first cell for queue 16, outside its entry reserve, is decided in
+       x with one shared entry left. The engine tests its rank plus the copy of x-1 against held
+       entries of two cycles earlier, sees no shared entry and refuses.
+     - medium
+     - The specification now limits that rule to the cell pool, the queue counts and the replicator
+       FIFOs. It states that the shared-entry check takes held entries of two cycles before the
+       decision, adds back the copies dropped in the two slots before it and four entries for the
+       removals, and so sees shared entries up to 2 x NUM_PORTS + 4 low and never high.
+     - Unit tests slot_entries and refusal of each build, whose cycle model has the same lag
+   * - 56
+     - The new Pushout paragraph left out three rules of the engine. A multicast copy whose frame
+       lost a copy to a recent pushout holds the frame's cells against the trigger for three
+       cycles, so with shared free 30, H 32 and such a copy at the head of Max, no removal is
+       requested where the paragraph asks for one. A request on a queue with no head promises 32
+       cells until its answer, and no request is made while the promise FIFO has fewer than two
+       places.
+     - medium
+     - The Pushout section of the specification now states the three rules with their cycles, and
+       that the three cycles depend on the latency of the queue manager and the cell buffer.
+     - Unit tests pushout of each build, whose cycle model checks every request
+   * - 57
+     - A = 3 x NUM_PORTS + 6 counted the look-ahead cycle twice. The earlier cell's look-ahead cycle
+       overlaps the grants of other ports, so the last cell is decided by T + 2 x NUM_PORTS + 2,
+       one cycle later than with one slot stage. The larger A would let a frame that the port starts
+       one cycle later count as already in transmission.
+     - low
+     - A is 3 x NUM_PORTS + 5.
+     - Top-level tests v16_turnover_all, v16_turnover_protected, v16_turnover_protected_half and
+       v16_turnover_late_protected, which still take A as 3 x NUM_PORTS + 4 and pass

@@ -158,9 +158,9 @@ The protected-class latency bound is the customer's: class 7 sees an enqueue-to-
 of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
 follows. Let a protected-class frame's last ingress beat be accepted in cycle T, with no earlier
 protected-class frame waiting for the same egress port. While the buffer takes cells, the frame is
-appended to its queue at most A = 3 x NUM_PORTS + 6 cycles after T. Its last cell can wait one round
-of the write slot behind an earlier cell of its own frame and one round itself, each with a cycle
-in the slot's look-ahead stage, the protected-class frames of other ports can be appended ahead of
+appended to its queue at most A = 3 x NUM_PORTS + 5 cycles after T. Its last cell can wait one round
+of the write slot behind an earlier cell of its own frame and one round itself, and then a cycle
+in the slot's look-ahead stage. The protected-class frames of other ports can be appended ahead of
 it, one per cycle, and four cycles of pipeline follow. A frame that the port chose before the append is the one frame already in transmission.
 
 Let t0 be the cycle in which the port accepts the tlast of the frame it is sending at T, or T when it
@@ -178,8 +178,10 @@ round robin. A cell is ready when eight beats or tlast have been taken. A decisi
 cell, in the cycle in which the cell is written or dropped. That cycle is at the earliest the third
 after the cycle in which the cell's last beat is taken, because a granted cell waits one cycle in a
 look-ahead stage. A port has at most one cell in the slot and its look-ahead stage together, so one
-port alone fills the slot at most every third cycle. Every rule below is taken on the state of the
-decision cycle, with the events of earlier cycles applied. The first cell of a frame decides which copies are accepted, and any cell may drop the whole
+port alone fills the slot at most every third cycle. The cell pool, the queue counts and the
+replicator FIFOs are taken as they are in the decision cycle, with the events of earlier cycles
+applied. Held entries and RESERVE writes are seen later, as stated under The first cell and RESERVE
+writes. The first cell of a frame decides which copies are accepted, and any cell may drop the whole
 frame. A frame dropped after some of its cells were written gives those cells back at once, and the
 port discards the rest of the frame.
 
@@ -229,6 +231,12 @@ At the first cell of a frame of class c, each destination q is refused when any 
   (``frames[q] + pending frames[q] >= reserve[q]``) and they leave no shared entry for it;
 * the frame's replicator FIFO is full. Protected-class frames and the other classes have a FIFO of
   16 frames each.
+
+The free-entry check counts every copy accepted up to the slot just before the decision. The
+shared-entry check takes held entries as they were two cycles before the decision cycle, adds back
+the copies dropped in the two slots before it, and adds four entries for the removals of those two
+cycles. It therefore sees shared entries up to 2 x NUM_PORTS + 4 below their value in the decision
+cycle, and never above it, apart from the RESERVE writes described below.
 
 The accepted destinations form the copy mask. A frame with an empty copy mask is dropped. The frame
 is within reserve when every accepted copy q has ``used[q] < reserve[q]``. Its cells are then
@@ -329,6 +337,19 @@ of cycle x, which is FREE_CELLS as a read with its setup phase in cycle x return
 cycle x (HELD_CELLS shows it in cycle x+2), together with the cells promised by the requests made up
 to cycle x. A cell written in cycle x is counted in free from cycle x+1, and so is a chain freed in
 cycle x. The cells of a multicast frame count only once the last copy's release has freed them.
+Three more rules apply to the promised cells and to the requests:
+
+* A request taken in cycle t promises the head cells of a unicast head, nothing for a multicast
+  head, and 32 cells when the queue shows no head. The answer in cycle t+1 replaces this from cycle
+  t+2 with the cells of a removed unicast copy, or withdraws it. The cells of a removed unicast
+  copy stay promised until they are back in free.
+* A request taken on a multicast copy whose frame lost another copy to one of the last four
+  requests taken on multicast copies counts that frame's cells as promised in cycle t and the three
+  cycles after it. The three cycles are the time from the removal to the free in this design, and they depend
+  on the latency of the queue manager and the cell buffer.
+* No removal is requested while 15 or 16 removed unicast copies wait for their free records. The
+  queue manager takes no removal while its FIFO of pushout releases is full or the cell buffer has
+  paused the chains, and it answers a request presented then as cancelled.
 
 V16 keeps Max as the quasi-longest queue. Each append to q and each removal from q compares key[q]
 with key[Max]. A removal from Max itself compares against a runner-up kept by a scan, which visits
