@@ -53,18 +53,19 @@ proof                        unit, size       properties                        
                              queues, 32       back-to-back pushouts on one queue, append
                              entries          to a queue emptied in the same cycle
                                               (covers)
-``mlw_tm_depth14``           top level, small cell conservation and no cell in two places  abc bmc3        14         pass   144 (80)
+``mlw_tm_depth15``           top level, small cell conservation and no cell in two places  abc bmc3        15         pass   209
                              build            across the block (see Block level)
-``mlw_tm_cover``             top level, small cell write, append, pushout, read, last read smtbmc yices    cover, 14  pass   117 (53)
+``mlw_tm_cover``             top level, small cell write, append, pushout, read, last read smtbmc yices    cover, 15  pass   173
                              build            of a frame, released chain (covers)
 ============================ ================ ============================================ =============== ========== ====== ========
 
 The unit proofs took 373 s together. Run one at a time on the same machine, the bounded cell buffer
 runs took about 100 s each, the tracker 30 s and the tree 46 s. The block-level rows come from
-``make formal PROOF=mlw_tm_depth14`` and ``make formal PROOF=mlw_tm_cover``, run side by side on
-the same machine under similar load, and give the wall time with the process time in parentheses.
-A later ``make formal JOBS=2`` passed all twelve proofs in 480 s, with 107 s for ``mlw_tm_depth14``
-and 84 s for ``mlw_tm_cover``.
+``make formal PROOF=mlw_tm_depth15`` and ``make formal PROOF=mlw_tm_cover``, run one after the
+other on a machine loaded about three times over, and give the wall time. Both proofs gained a step
+when the write slot gained its look-ahead stage. At depth 14 they had taken 107 s and 84 s in a
+``make formal JOBS=2`` that passed all twelve proofs in 480 s, and that full run has not been
+repeated at depth 15.
 
 Max tracker
 -----------
@@ -194,21 +195,21 @@ reference count. The properties are:
 * a dropped partial chain is exactly the open frame of the slot's port, a released chain is exactly
   a complete frame (head, size and tail), and the two chains of one cycle name different frames.
 
-The proof is a BMC of depth 14, the reset cycle and 13 cycles after it. The first cell is written
-in step 6, so a trace can carry a frame from ingress to release, but not on to the walker or to
-a dropped partial frame. The cover run ``mlw_tm_cover`` shows the events reached within
-the depth: a cell write in step 6, a queue append in step 8, a pushout in step 10, a cell read and
-the last read of a frame in step 12, and a released chain in step 13. With a fault planted in a
-copy of the release pipeline, which names one cell too many in every released chain, the proof
-fails ``a_queue_chain`` in step 13.
+The proof is a BMC of depth 15, the reset cycle and 14 cycles after it. The first cell is written
+in step 7, after its cycle in the slot's look-ahead stage, so a trace can carry a frame from
+ingress to release, but not on to the walker or to a dropped partial frame. The cover run
+``mlw_tm_cover`` shows the events reached within the depth: a cell write in step 7, a queue append
+in step 9, a pushout in step 11, a cell read and the last read of a frame in step 13, and a released
+chain in step 14. With a fault planted in a copy of the release pipeline, which names one cell too
+many in every released chain, the proof fails ``a_queue_chain`` in step 14.
 
 The depth is set by the CI time limit. Each step costs about as much as all the steps before it,
 and about half of the process time goes to building the bit-level model. At depth 14, abc bmc3
 took 84 s of process time, smtbmc with bitwuzla about 100 s, and smtbmc with yices and btormc
 more. Under the heavy load described above, one bitwuzla run of depth 14 passed in 315 s and two
-others ran out of time in the last step, so the proof uses abc bmc3. Depth 15 passed with bitwuzla
-in 682 s (222 s of process time), which is over ``FORMAL_TIMEOUT``, so it is not part of
-``make formal``.
+others ran out of time in the last step, so the proof uses abc bmc3. Depth 15 had passed with
+bitwuzla in 682 s (222 s of process time), which is over ``FORMAL_TIMEOUT``, and passes with abc
+bmc3 in 209 s under load. Depth 16 has not been run.
 
 The proof is not inductive. An induction step starts from any state that satisfies the
 assertions, and the shadow says nothing about the state the block keeps in its RAMs. To close, it
@@ -232,7 +233,7 @@ What the proofs leave out
 * The Max proofs take the keys as free inputs. That the admission engine computes each key as
   specified is left to the admission unit tests.
 * Reset is applied only in the first cycle. Reset under traffic is left to simulation.
-* The block proof is bounded at 14 cycles, which reach neither the walker returning a released
+* The block proof is bounded at 15 cycles, which reach neither the walker returning a released
   cell nor a partial chain dropped by the ingress, so the checks on both hold vacuously there.
   Only queue heads and the frames in the egress readers are checked against the shadow. Entries
   behind a head and frames waiting in the replicator are not. Longer traces are left to

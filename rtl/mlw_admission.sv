@@ -12,6 +12,9 @@ module mlw_admission
     input logic rst_n,
 
     // WRITE SLOT
+    input logic ingress_admission_valid_s0,
+    input slot_cell_t ingress_admission_cell_s0,
+    input logic ingress_admission_advance_s0,
     input logic ingress_admission_valid_s1,
     input slot_cell_t ingress_admission_cell_s1,
     input logic ingress_admission_fire_s1,
@@ -72,6 +75,7 @@ module mlw_admission
   localparam int unsigned CLASS_INDEX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
   localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES);
   localparam int unsigned HELD_W = COUNT_W + QUEUE_INDEX_W;
+  localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1);
   localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1);
   localparam int unsigned HEADROOM_CELLS = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
@@ -147,8 +151,9 @@ module mlw_admission
   // POOLS
   count_t shared_free;
   count_t shared_entries;
-  logic [NUM_PORTS-1:0] free_levels;  // thermometer codes of free and shared entries
-  logic [NUM_PORTS-1:0] shared_levels;
+  logic [2*NUM_PORTS-1:0] free_levels;  // thermometer codes of free and shared entries
+  logic [2*NUM_PORTS-1:0] shared_levels;
+  logic [RANK_W-1:0] accepted_before;
   logic shared_any;
   logic shared_above_headroom;
   logic raised_room;
@@ -262,6 +267,9 @@ module mlw_admission
   ) u_slot (
       .clk                                   (clk),
       .rst_n                                 (rst_n),
+      .ingress_admission_valid_s0            (ingress_admission_valid_s0),
+      .ingress_admission_cell_s0             (ingress_admission_cell_s0),
+      .ingress_admission_advance_s0          (ingress_admission_advance_s0),
       .ingress_admission_valid_s1            (ingress_admission_valid_s1),
       .ingress_admission_cell_s1             (ingress_admission_cell_s1),
       .ingress_admission_fire_s1             (ingress_admission_fire_s1),
@@ -281,6 +289,7 @@ module mlw_admission
       .raised_room                           (raised_room),
       .free_levels                           (free_levels),
       .shared_levels                         (shared_levels),
+      .accepted_before                       (accepted_before),
       .max_key_positive                      (max_key_positive),
       .csr_pushout_enable                    (csr_pushout_enable),
       .replicator_admission_release_valid    (replicator_admission_release_valid),
@@ -483,6 +492,7 @@ module mlw_admission
       .write_value_d1    (write_value_d1),
       .free_levels       (free_levels),
       .shared_levels     (shared_levels),
+      .accepted_before   (accepted_before),
       .shared_entries    (shared_entries),
       .held_entries      (admission_csr_held_entries)
   );

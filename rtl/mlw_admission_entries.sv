@@ -7,7 +7,8 @@ module mlw_admission_entries
     parameter int unsigned HELD_RESET = 64,
     localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES),
     localparam int unsigned HELD_W = COUNT_W + QUEUE_INDEX_W,
-    localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1)
+    localparam int unsigned PENDING_FRAMES_W = $clog2(2 * REPLICATOR_DEPTH + 1),
+    localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,13 +40,13 @@ module mlw_admission_entries
     input count_t write_old_d1,
     input count_t write_value_d1,
 
-    output logic [NUM_PORTS-1:0] free_levels,  // thermometer of free entries, up to NUM_PORTS
-    output logic [NUM_PORTS-1:0] shared_levels,
+    output logic [2*NUM_PORTS-1:0] free_levels,  // without the copies of the slot just before
+    output logic [2*NUM_PORTS-1:0] shared_levels,
+    output logic [RANK_W-1:0] accepted_before,
     output count_t shared_entries,
     output count_t held_entries
 );
 
-  localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned REMOVALS_PER_CYCLE = 2;  // dequeue port and pushout port
   localparam logic [HELD_W-1:0] COUNT_LIMIT = HELD_W'({COUNT_W{1'b1}});
 
@@ -53,13 +54,18 @@ module mlw_admission_entries
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [COUNT_W:0] amount_t;
 
+  // Balanced adder tree, so the count of the slot's copies is log2(NUM_PORTS) adders deep
   function automatic rank_t ones(logic [NUM_PORTS-1:0] mask);
-    rank_t total;
-    total = '0;
+    rank_t [NUM_PORTS-1:0] partial;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      total = total + rank_t'(mask[port]);
+      partial[port] = rank_t'(mask[port]);
     end
-    return total;
+    for (int unsigned span = 1; span < NUM_PORTS; span = span * 2) begin
+      for (int unsigned port = 0; port + span < NUM_PORTS; port = port + 2 * span) begin
+        partial[port] = partial[port] + partial[port+span];
+      end
+    end
+    return partial[0];
   endfunction
 
   function automatic held_t unused_reserve(count_t reserve, amount_t consumed);
@@ -70,6 +76,7 @@ module mlw_admission_entries
 
   count_t total_pending_frames_q;  // the slot's copies one cycle late
   count_t total_pending_frames;
+  count_t pending_base;  // promised entries without the slot just before
   held_t held_entries_q;
   held_t held_entries_d1_q;
   logic [NUM_PORTS-1:0] accepted_d1_q;
@@ -81,8 +88,9 @@ module mlw_admission_entries
   // PROMISED ENTRIES
   // The slot's copies are registered as masks and counted in the next cycle, so no count or add
   // follows the slot decision. The register holds the total without them.
-  assign total_pending_frames = total_pending_frames_q + count_t'(ones(accepted_d1_q)) -
-      count_t'(returned_d1_q);
+  assign accepted_before = ones(accepted_d1_q);
+  assign pending_base = total_pending_frames_q - count_t'(returned_d1_q);
+  assign total_pending_frames = pending_base + count_t'(accepted_before);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +162,7 @@ module mlw_admission_entries
   // ENTRIES SEEN BY THE SLOT
   // Held entries are two cycles late, so the bound adds the copies dropped in those two cycles
   // and four entries for the removals of those cycles.
-  held_t held_entries_bound;
+  held_t  held_entries_bound;
   count_t free_entries;
 
   assign held_entries_bound = held_entries_d1_q + HELD_W'(returned_d1_q) + HELD_W'(returned_d2_q) +
@@ -164,16 +172,17 @@ module mlw_admission_entries
   assign shared_entries = (HELD_W'(free_entries) > held_entries_bound) ?
       count_t'(HELD_W'(free_entries) - held_entries_bound) : '0;
 
-  // Level l is set while free (or shared) entries exceed l. Each level compares the queue
-  // manager's count with a threshold summed from flops, to keep the subtractors above out of the
-  // slot path.
+  // Level l is set while free (or shared) entries, before the copies of the slot just before,
+  // exceed l. The slot selects the level of its rank plus those copies. Each level compares the
+  // queue manager's count with a threshold summed from flops, to keep the subtractors above out of
+  // the slot path.
   logic [HELD_W:0] shared_floor;
 
-  assign shared_floor = {1'b0, HELD_W'(total_pending_frames)} + {1'b0, held_entries_bound};
+  assign shared_floor = {1'b0, HELD_W'(pending_base)} + {1'b0, held_entries_bound};
 
   always_comb begin
-    for (int unsigned level = 0; level < NUM_PORTS; level++) begin
-      free_levels[level] = {1'b0, queue_free_entries} > ({1'b0, total_pending_frames} + (COUNT_W +
+    for (int unsigned level = 0; level < 2 * NUM_PORTS; level++) begin
+      free_levels[level] = {1'b0, queue_free_entries} > ({1'b0, pending_base} + (COUNT_W +
           1)'(level));
       shared_levels[level] = (HELD_W + 1)'(queue_free_entries) > (shared_floor + (HELD_W +
           1)'(level));

@@ -9,12 +9,16 @@ module mlw_admission_slot
     localparam int unsigned CLASS_INDEX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
     localparam int unsigned QUEUE_INDEX_W = $clog2(NUM_QUEUES),
     localparam int unsigned HELD_W = COUNT_W + QUEUE_INDEX_W,
-    localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1)
+    localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1),
+    localparam int unsigned RANK_W = $clog2(NUM_PORTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // WRITE SLOT
+    input logic ingress_admission_valid_s0,
+    input slot_cell_t ingress_admission_cell_s0,
+    input logic ingress_admission_advance_s0,
     input logic ingress_admission_valid_s1,
     input slot_cell_t ingress_admission_cell_s1,
     input logic ingress_admission_fire_s1,
@@ -36,8 +40,9 @@ module mlw_admission_slot
     input logic shared_any,
     input logic shared_above_headroom,
     input logic raised_room,
-    input logic [NUM_PORTS-1:0] free_levels,
-    input logic [NUM_PORTS-1:0] shared_levels,
+    input logic [2*NUM_PORTS-1:0] free_levels,
+    input logic [2*NUM_PORTS-1:0] shared_levels,
+    input logic [RANK_W-1:0] accepted_before,  // copies accepted by the slot just before
     input logic max_key_positive,
     input logic csr_pushout_enable,
     input logic replicator_admission_release_valid,
@@ -90,6 +95,7 @@ module mlw_admission_slot
   localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1;
   localparam int unsigned FIFO_PROTECTED = 1;
   localparam int unsigned FIFO_OTHER = 0;
+  localparam int unsigned LEVEL_W = $clog2(2 * NUM_PORTS);
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
   typedef logic [CLASS_INDEX_W-1:0] class_index_t;
@@ -98,6 +104,8 @@ module mlw_admission_slot
   typedef logic [NEED_W-1:0] need_t;
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic [HELD_W-1:0] held_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [LEVEL_W-1:0] level_t;
 
   // Frame in flight on one ingress port
   typedef struct packed {
@@ -111,6 +119,17 @@ module mlw_admission_slot
     frame_cells_t written;
   } frame_state_t;
 
+  // Values of the look-ahead cell that depend only on the cell and its port's frame in flight
+  typedef struct packed {
+    frame_state_t frame;
+    logic [NUM_CLASSES-1:0] class_select;
+    frame_cells_t charged_before;
+    frame_cells_t written_after;
+    frame_cells_t rest_before;
+    frame_cells_t rest_owed_after;  // exempt frame: 32 less its written cells
+    frame_cells_t rest_shared_after;  // other frame, before this cell's charge
+  } prepared_t;
+
   function automatic queue_index_t queue_of(int unsigned port, class_index_t class_index);
     return queue_index_t'(port * NUM_CLASSES) + queue_index_t'(class_index);
   endfunction
@@ -122,12 +141,12 @@ module mlw_admission_slot
   endfunction
 
   // A first cell charges the class queue of its lowest accepted port. The decode avoids a
-  // compare behind the port priority chain.
+  // compare behind the lowest-port select.
   function automatic logic slot_charges(logic first, logic [NUM_PORTS-1:0] ports,
-                                        logic [NUM_CLASSES-1:0] classes,
-                                        queue_index_t frame_queue, queue_index_t queue);
+                                        logic [NUM_CLASSES-1:0] classes, queue_index_t frame_queue,
+                                        queue_index_t queue);
     if (first) begin
-      return ports[port_index_t'(queue >> CLASS_INDEX_W)] && classes[class_index_t'(queue)];
+      return ports[port_index_t'(queue>>CLASS_INDEX_W)] && classes[class_index_t'(queue)];
     end
     return frame_queue == queue;
   endfunction
@@ -143,6 +162,7 @@ module mlw_admission_slot
 
   // STATE
   frame_state_t [NUM_PORTS-1:0] frame_q;
+  prepared_t prepared_q;
   slot_count_t [1:0] fifo_slots_q;
   need_t shared_rest_q;
   owed_t owed_total_q;
@@ -155,6 +175,8 @@ module mlw_admission_slot
   logic [NUM_PORTS-1:0] charge_select;  // lowest accepted port of a first cell
   class_index_t cell_class;
   frame_state_t slot_frame;
+  rank_t [NUM_PORTS-1:0] rank_all;  // candidates on lower ports
+  rank_t [NUM_PORTS-1:0] rank_outside;
   logic [NUM_PORTS-1:0] requested;
   logic [NUM_PORTS-1:0] at_limit;
   logic [NUM_PORTS-1:0] entry_reserved;
@@ -170,6 +192,7 @@ module mlw_admission_slot
   logic in_reserve_first;
   queue_index_t charge_first;
   logic exempt_first;
+  logic [PORT_INDEX_W-1:0] charge_port;
   held_t tail_need;
   logic [HELD_W:0] held_need;
   logic tail_room;
@@ -180,13 +203,52 @@ module mlw_admission_slot
   frame_cells_t frame_charged;
   frame_cells_t frame_written;
   logic frame_exempt;
-  frame_cells_t rest_shared_after;  // other frame, before this cell's charge
+  frame_cells_t rest_shared_after;
   logic rest_after_valid;
+
+  // LOOK-AHEAD
+  // The port of the look-ahead cell has no other cell in the slot, and its frame state changes
+  // only when that cell fires, so these values stay exact until the cell is decided.
+  slot_cell_t look_cell;
+  port_index_t look_port;
+  frame_state_t look_frame;
+  prepared_t look;
+
+  assign look_cell  = ingress_admission_cell_s0;
+  assign look_port  = look_cell.port[PORT_INDEX_W-1:0];
+  assign look_frame = frame_q[look_port];
+
+  always_comb begin
+    look.frame = look_frame;
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      look.class_select[class_index] =
+          (look_cell.class_id[CLASS_INDEX_W-1:0] == class_index_t'(class_index));
+    end
+    look.charged_before = look_cell.first ? '0 : look_frame.charged;
+    look.written_after = look_cell.first ? frame_cells_t'(1) : look_frame.written + 1'b1;
+    look.rest_before = rest_of(look_frame.exempt, look_frame.written, look_frame.charged);
+    look.rest_owed_after = rest_of(1'b1, look.written_after, look.charged_before);
+    look.rest_shared_after = rest_of(1'b0, look.written_after, look.charged_before);
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic prepared_exact;  // read by the checker
+  // verilator lint_on UNUSEDSIGNAL
+  assign prepared_exact = (prepared_q.frame == frame_q[slot_port]) &&
+      (prepared_q.class_select == (NUM_CLASSES'(1) << cell_class));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prepared_q <= '0;
+    end else if (ingress_admission_advance_s0 && ingress_admission_valid_s0) begin
+      prepared_q <= look;
+    end
+  end
 
   assign slot_cell = ingress_admission_cell_s1;
   assign slot_port = slot_cell.port[PORT_INDEX_W-1:0];
   assign cell_class = slot_cell.class_id[CLASS_INDEX_W-1:0];
-  assign slot_frame = frame_q[slot_port];
+  assign slot_frame = prepared_q.frame;
   assign slot_charge_queue = slot_frame.charge_queue;
   assign slot_charged = slot_frame.charged;
   assign slot_written = slot_frame.written;
@@ -198,9 +260,7 @@ module mlw_admission_slot
   // The slot reads the queues of the cell's class on every port. A later cell carries the class of
   // its frame, so the column also holds the charge queue of the frame in flight.
   always_comb begin
-    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      class_select[class_index] = (cell_class == class_index_t'(class_index));
-    end
+    class_select = prepared_q.class_select;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       requested[port] = slot_cell.destinations[port];
       at_limit[port] = |(queue_at_limit[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
@@ -219,19 +279,29 @@ module mlw_admission_slot
   assign outside = candidate & ~entry_reserved;
 
   // Earlier copies of the same frame use up entries too, so each copy is ranked among the
-  // frame's candidates and may take only what is left after those ranked below it. Ranks and pools
-  // are thermometer codes, and a rank is below a pool when the pool has a bit the rank lacks. This
-  // keeps adders and wide compares out of the slot path.
+  // frame's candidates and may take only what is left after those ranked below it. The ranks are
+  // parallel prefix sums, and the copies of the slot just before are added to the rank to select
+  // the entry level, so no count of them meets a wide compare here.
   always_comb begin
-    logic [NUM_PORTS-1:0] rank_all;
-    logic [NUM_PORTS-1:0] rank_outside;
     rank_all = '0;
     rank_outside = '0;
+    for (int unsigned port = 1; port < NUM_PORTS; port++) begin
+      rank_all[port] = rank_t'(candidate[port-1]);
+      rank_outside[port] = rank_t'(outside[port-1]);
+    end
+    for (int unsigned span = 1; span < NUM_PORTS; span = span * 2) begin
+      for (int unsigned port = NUM_PORTS - 1; port >= span; port--) begin
+        rank_all[port] = rank_all[port] + rank_all[port-span];
+        rank_outside[port] = rank_outside[port] + rank_outside[port-span];
+      end
+    end
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      accepted[port] = candidate[port] && ((free_levels & ~rank_all) != '0) &&
-          (entry_reserved[port] || ((shared_levels & ~rank_outside) != '0));
-      if (candidate[port]) rank_all = {rank_all[NUM_PORTS-2:0], 1'b1};
-      if (outside[port]) rank_outside = {rank_outside[NUM_PORTS-2:0], 1'b1};
+      level_t free_level;
+      level_t shared_level;
+      free_level = level_t'(rank_all[port]) + level_t'(accepted_before);
+      shared_level = level_t'(rank_outside[port]) + level_t'(accepted_before);
+      accepted[port] = candidate[port] && free_levels[free_level] &&
+          (entry_reserved[port] || shared_levels[shared_level]);
     end
   end
 
@@ -240,15 +310,22 @@ module mlw_admission_slot
   assign released_within = slot_frame.copies & entry_within;
   assign in_reserve_first = (accepted != '0) && ((accepted & ~copy_open) == '0);
 
+  // The lowest accepted port is found with a prefix OR, in log2(NUM_PORTS) levels.
   always_comb begin
-    logic found;
-    found = 1'b0;
-    charge_first = '0;
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      charge_select[port] = accepted[port] && !found;
-      found = found || accepted[port];
-      if (charge_select[port]) charge_first = queue_of(port, cell_class);
+    logic [NUM_PORTS-1:0] below;
+    below = accepted << 1;
+    for (int unsigned span = 1; span < NUM_PORTS; span = span * 2) begin
+      below = below | (below << span);
     end
+    charge_select = accepted & ~below;
+    for (int unsigned bit_index = 0; bit_index < PORT_INDEX_W; bit_index++) begin
+      logic [NUM_PORTS-1:0] ports_with_bit;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        ports_with_bit[port] = port[bit_index];
+      end
+      charge_port[bit_index] = |(charge_select & ports_with_bit);
+    end
+    charge_first = queue_of(int'(charge_port), cell_class);
     exempt_first = in_reserve_first && ((charge_select & copy_room) != '0) && reserves_backed;
   end
 
@@ -298,7 +375,7 @@ module mlw_admission_slot
   assign frame_copies = slot_cell.first ? accepted : slot_frame.copies;
   assign frame_class = slot_cell.first ? cell_class : slot_frame.class_index;
   assign frame_charge_queue = slot_cell.first ? charge_first : slot_frame.charge_queue;
-  assign charged_before = slot_cell.first ? '0 : slot_frame.charged;
+  assign charged_before = prepared_q.charged_before;
   assign charged_plus = charged_before + 1'b1;
   assign frame_charged = charge_now ? charged_plus : charged_before;
   assign frame_exempt = slot_cell.first ? exempt_first : slot_frame.exempt;
@@ -340,18 +417,20 @@ module mlw_admission_slot
       ((candidate & ~accepted) != '0);
 
   // REST OF A MAXIMUM FRAME
-  assign frame_written = slot_cell.first ? frame_cells_t'(1) : slot_frame.written + 1'b1;
-  assign rest_before = rest_of(slot_frame.exempt, slot_frame.written, slot_frame.charged);
-  assign rest_owed_after = rest_of(1'b1, frame_written, charged_before);
-  assign rest_shared_after = rest_of(1'b0, frame_written, charged_before);
+  assign frame_written = prepared_q.written_after;
+  assign rest_before = prepared_q.rest_before;
+  assign rest_owed_after = prepared_q.rest_owed_after;
+  assign rest_shared_after = prepared_q.rest_shared_after;
   assign rest_after_valid = cell_written && !slot_cell.last;
   assign owed_leaving = slot_fired && slot_frame.active && slot_frame.exempt;
   assign owed_entering = rest_after_valid && frame_exempt;
 
-  assign write_charge_hit = slot_charges(slot_cell.first, charge_select, class_select,
-                                         slot_frame.charge_queue, write_queue);
-  assign free_charge_hit = slot_charges(slot_cell.first, charge_select, class_select,
-                                        slot_frame.charge_queue, free_queue);
+  assign write_charge_hit = slot_charges(
+      slot_cell.first, charge_select, class_select, slot_frame.charge_queue, write_queue
+  );
+  assign free_charge_hit = slot_charges(
+      slot_cell.first, charge_select, class_select, slot_frame.charge_queue, free_queue
+  );
   assign slot_change = slot_fired && slot_frame.active;
 
   // FRAME IN FLIGHT PER PORT
@@ -478,10 +557,11 @@ module mlw_admission_slot
     end
   end
 
-  // Fill is for the cell buffer
+  // Fill is for the cell buffer, and the look-ahead cell is read only for its port, class and
+  // first flag
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_fill;
+  logic unused_fields;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_fill = ^slot_cell.fill;
+  assign unused_fields = ^{slot_cell.fill, look_cell};
 
 endmodule

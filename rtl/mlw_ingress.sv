@@ -23,6 +23,9 @@ module mlw_ingress
     input logic [NUM_PORTS-1:0][TUSER_W-1:0] s_axis_tuser,
 
     // WRITE SLOT
+    output logic ingress_admission_valid_s0,
+    output slot_cell_t ingress_admission_cell_s0,
+    output logic ingress_admission_advance_s0,
     output logic ingress_admission_valid_s1,
     output slot_cell_t ingress_admission_cell_s1,
     output logic ingress_admission_fire_s1,
@@ -64,11 +67,17 @@ module mlw_ingress
   logic [NUM_PORTS-1:0] slot_port_grant;
   logic [NUM_PORTS-1:0] slot_port_fire;
 
-  // ARBITRATION, S0
+  // ARBITRATION INTO S0
   logic grant_valid_s0;
   logic [NUM_PORTS-1:0] grant_s0;
   logic [PORT_INDEX_W-1:0] grant_index_s0;
   logic slot_load_s0;
+
+  // LOOK-AHEAD, S0
+  logic valid_s0;
+  slot_cell_t cell_s0;
+  logic [NUM_PORTS-1:0] select_s0;  // one-hot port of the look-ahead cell
+  logic advance_s0;
 
   // SLOT, S1
   logic valid_s1;
@@ -134,23 +143,42 @@ module mlw_ingress
       .grant_index(grant_index_s0)
   );
 
-  // The slot refills in the edge that fires it, so one cell can pass every cycle.
-  assign slot_load_s0 = !valid_s1 || fire_s1;
+  // Each stage refills at the edge that empties it, so one cell can pass every cycle.
+  assign advance_s0 = !valid_s1 || fire_s1;
+  assign slot_load_s0 = !valid_s0 || advance_s0;
   assign slot_port_grant = slot_load_s0 ? grant_s0 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0  <= 1'b0;
+      cell_s0   <= '0;
+      select_s0 <= '0;
+    end else if (slot_load_s0) begin
+      valid_s0  <= grant_valid_s0;
+      select_s0 <= grant_s0;
+      if (grant_valid_s0) begin
+        cell_s0 <= port_slot_cell[grant_index_s0];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1  <= 1'b0;
       cell_s1   <= '0;
       select_s1 <= '0;
-    end else if (slot_load_s0) begin
-      valid_s1  <= grant_valid_s0;
-      select_s1 <= grant_s0;
-      if (grant_valid_s0) begin
-        cell_s1 <= port_slot_cell[grant_index_s0];
+    end else if (advance_s0) begin
+      valid_s1  <= valid_s0;
+      select_s1 <= select_s0;
+      if (valid_s0) begin
+        cell_s1 <= cell_s0;
       end
     end
   end
+
+  assign ingress_admission_valid_s0 = valid_s0;
+  assign ingress_admission_cell_s0 = cell_s0;
+  assign ingress_admission_advance_s0 = advance_s0;
 
   // SLOT DECISION
   assign fire_s1 = valid_s1 &&

@@ -44,6 +44,9 @@ module mlw_tm
   logic rst_sync_n;
 
   // WRITE SLOT
+  logic ingress_admission_valid_s0;
+  slot_cell_t ingress_admission_cell_s0;
+  logic ingress_admission_advance_s0;
   logic ingress_admission_valid_s1;
   slot_cell_t ingress_admission_cell_s1;
   logic ingress_admission_fire_s1;
@@ -154,6 +157,9 @@ module mlw_tm
     .s_axis_tkeep                 (s_axis_tkeep),
     .s_axis_tlast                 (s_axis_tlast),
     .s_axis_tuser                 (s_axis_tuser),
+    .ingress_admission_valid_s0   (ingress_admission_valid_s0),
+    .ingress_admission_cell_s0    (ingress_admission_cell_s0),
+    .ingress_admission_advance_s0 (ingress_admission_advance_s0),
     .ingress_admission_valid_s1   (ingress_admission_valid_s1),
     .ingress_admission_cell_s1    (ingress_admission_cell_s1),
     .ingress_admission_fire_s1    (ingress_admission_fire_s1),
@@ -271,6 +277,9 @@ module mlw_tm
   ) u_admission (
     .clk                                   (clk),
     .rst_n                                 (rst_sync_n),
+    .ingress_admission_valid_s0            (ingress_admission_valid_s0),
+    .ingress_admission_cell_s0             (ingress_admission_cell_s0),
+    .ingress_admission_advance_s0          (ingress_admission_advance_s0),
     .ingress_admission_valid_s1            (ingress_admission_valid_s1),
     .ingress_admission_cell_s1             (ingress_admission_cell_s1),
     .ingress_admission_fire_s1             (ingress_admission_fire_s1),

@@ -127,7 +127,7 @@ one cycle together with the ingress fire and the cell buffer's write.
 stage      work
 ========== ===================================================================================
 s0         class decode, destination mask, the frame in flight on the cell's port and its rests,
-           registered in ``prepared_q`` when ``ingress_admission_advance_s0`` is high
+           registered in ``prepared_q`` when the cell advances into s1
 s1         column select of the queue tests, candidates, ranks, entry levels with the copies of
            the slot just before, lowest accepted port, write, drop and charge
 ========== ===================================================================================
@@ -495,7 +495,8 @@ against the full sums (held cells and ``owed_total`` in the same cycle, held ent
 late, the shortfall total against the per-queue shortfalls, and the tail-drop need against
 ``32 + shared_rest`` plus the per-queue shortfalls with a write's new value), both status registers
 against the sums two cycles earlier, that the two removals of one cycle are on different queues, that a
-first cell never meets a frame in flight on its port and that a later cell keeps its frame's class, bounds that catch a wrap of ``used``, ``pending``,
+first cell never meets a frame in flight on its port and that a later cell keeps its frame's class,
+that the look-ahead values of the slot cell equal its port's frame state and class decode, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
 ``queue_free_entries``, requests only on the previous cycle's Max with a key above zero, never on the
 protected class and only while enabled, one response per accepted request, the reported key of Max,
@@ -510,7 +511,7 @@ Testbench
 ---------
 
 ``dv/unit/admission`` holds one environment per build (V16, V8 and 4 ports, 2 classes, 32 cells),
-chosen with ``+build``. Each models the ingress slot, the cell pool, the replicator FIFOs, the queue
+chosen with ``+build``. Each models the ingress slot with its look-ahead stage, the cell pool, the replicator FIFOs, the queue
 lists with head refresh, egress dequeues and their responses, the release pipeline, the pushout port
 and RESERVE writes through the write strobe, and compares
 every output in every cycle with a cycle model written from the specification and these notes.
@@ -548,5 +549,12 @@ reserve_cut_stale    as reserve_cut, with idle queues rewritten with their own v
 reserve_raise_repeat pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
                      and cells refused that a summed raise would write, with no frame admitted in
                      tail-drop mode cut (V16 and V8)
+slot_limit           one-cell frames from every port to one queue at its class limit, and
+                     first cells refused for the limit right after an accepted copy of the same
+                     queue
+slot_entries         broadcast first cells back to back with few free entries, and copies
+                     refused right after the slot just before accepted copies
+slot_reserve         RESERVE written on the charge queue of the first cell being decided
+slot_reset           resets while both slot stages hold cells and the slot port is in mid-frame
 random               everything at once, with a reset in the middle
 ==================== ==========================================================================

@@ -67,8 +67,9 @@ s0 cell on the same advance.
 ``in_slot`` of a port is set at its grant and cleared when its cell fires in s1, so a port has at
 most one cell in s0 and s1 together. The port that fires has ``in_slot`` set in that cycle and so
 cannot be granted at the same edge. A port's cells therefore enter s0 at most every third cycle,
-and at least three ports with ready cells are needed to fill every slot cycle. This is still
-about three times the rate at which a port fills full cells at line rate.
+and at least three ports with ready cells are needed to fill every slot cycle. A port that takes
+a beat in every cycle fills a full cell every eighth cycle, so the slot still serves it more than
+twice as fast as it fills cells.
 
 In s1 the answers of the admission engine and the cell buffer are combinational inputs.
 
@@ -159,8 +160,9 @@ Verification
 
 ``mlw_ingress_port_checker`` and ``mlw_ingress_checker`` are bound to the port and to the unit. They
 check tready low in reset and tied to the staging state, the source rule that a beat is held until
-it is taken, that a port never has a second cell granted while one is in the slot, that the slot
-cell and its data stay stable until they fire, that fire, write and link follow the slot answers,
+it is taken, that a port never has a second cell granted while one is in s0 or s1, that the s0 cell
+stays stable until it advances and reaches s1 unchanged, that the slot cell and its data stay
+stable until they fire, that fire, write and link follow the slot answers,
 exactly one frame record and one hand-off per written last cell, a partial chain for every dropped
 cell after written cells, and the admission contract (exactly one of write and drop, drop for an
 abort cell).

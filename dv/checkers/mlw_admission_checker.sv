@@ -64,7 +64,8 @@ module mlw_admission_checker
     input logic tail_write_d1_q,
     input logic [QUEUE_INDEX_W-1:0] write_queue_d1,
     input logic [OWED_W-1:0] shortfall_add,
-    input logic [HELD_W-1:0] tail_need
+    input logic [HELD_W-1:0] tail_need,
+    input logic prepared_exact
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -334,6 +335,11 @@ module mlw_admission_checker
       admission_queue_pushout_valid
   ));
 
+  // LOOK-AHEAD
+  a_prepared_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_admission_valid_s1 |-> prepared_exact)
+  else $error("look-ahead values of the slot cell differ from its port's frame state");
+
   // MAX
   // stable_cycles counts the unchanged cycles before this one, so keys that are also unchanged
   // now have held for stable_cycles + 1 cycles.
@@ -404,5 +410,6 @@ bind mlw_admission mlw_admission_checker #(
     .tail_write_d1_q               (u_reserve_write.tail_write_d1_q),
     .write_queue_d1                (write_queue_d1),
     .shortfall_add                 (u_reserve_write.shortfall_add),
-    .tail_need                     (u_slot.tail_need)
+    .tail_need                     (u_slot.tail_need),
+    .prepared_exact                (u_slot.prepared_exact)
 );

@@ -10,6 +10,9 @@ module mlw_ingress_checker
 
     // verilator lint_off UNUSEDSIGNAL
     // Whole records are taken, and only some fields are checked.
+    input logic ingress_admission_valid_s0,
+    input slot_cell_t ingress_admission_cell_s0,
+    input logic ingress_admission_advance_s0,
     input logic ingress_admission_valid_s1,
     input slot_cell_t ingress_admission_cell_s1,
     input logic ingress_admission_fire_s1,
@@ -31,9 +34,11 @@ module mlw_ingress_checker
 
     input logic [NUM_PORTS-1:0] port_slot_request,
     input logic [NUM_PORTS-1:0] slot_port_grant,
+    input logic [NUM_PORTS-1:0] select_s0,
     input logic [NUM_PORTS-1:0] select_s1,
     input logic slot_load_s0,
     input logic grant_valid_s0,
+    input logic valid_s0,
     input logic [PORT_INDEX_W-1:0] port_s1,
     input frame_cells_t cells_s1
     // verilator lint_on UNUSEDSIGNAL
@@ -62,12 +67,44 @@ module mlw_ingress_checker
   else $error("slot port select out of step with the slot cell");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_admission_valid_s0 |-> select_s0 == (NUM_PORTS'(1) << ingress_admission_cell_s0.port))
+  else $error("look-ahead port select out of step with its cell");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       ingress_admission_valid_s1 |-> !port_slot_request[port_s1] && !slot_port_grant[port_s1])
   else $error("port offered a second cell while one is in the slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_admission_valid_s1 && !ingress_admission_fire_s1 |-> slot_port_grant == '0)
-  else $error("grant into an occupied slot");
+      ingress_admission_valid_s0 |-> (port_slot_request & select_s0) == '0 &&
+      (slot_port_grant & select_s0) == '0)
+  else $error("port offered a second cell while one is in the look-ahead stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_admission_valid_s0 && ingress_admission_valid_s1 |-> (select_s0 & select_s1) == '0)
+  else $error("one port in both slot stages");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_admission_advance_s0 == (!ingress_admission_valid_s1 || ingress_admission_fire_s1))
+  else $error("look-ahead stage advances apart from the slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_admission_valid_s0 && !ingress_admission_advance_s0 |-> slot_port_grant == '0)
+  else $error("grant into an occupied look-ahead stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_admission_valid_s0 && !ingress_admission_advance_s0 |=>
+      ingress_admission_valid_s0 && $stable(
+      ingress_admission_cell_s0
+  ))
+  else $error("look-ahead cell changed before it advanced");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_admission_advance_s0 |=> ingress_admission_valid_s1 == $past(
+      ingress_admission_valid_s0
+  ) && (!ingress_admission_valid_s1 || ingress_admission_cell_s1 == $past(
+      ingress_admission_cell_s0
+  )))
+  else $error("look-ahead cell lost on its way into the slot");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_admission_valid_s1 && !ingress_admission_fire_s1 |=>
@@ -79,7 +116,7 @@ module mlw_ingress_checker
   else $error("slot cell changed before it fired");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_load_s0 && grant_valid_s0 |=> ingress_admission_valid_s1)
+      slot_load_s0 && grant_valid_s0 |=> valid_s0)
   else $error("granted cell lost");
 
   // FIRE AND WRITE

@@ -17,6 +17,9 @@ module mlw_admission_env
   // DUT PORTS
   logic clk;
   logic rst_n;
+  logic ingress_admission_valid_s0;
+  slot_cell_t ingress_admission_cell_s0;
+  logic ingress_admission_advance_s0;
   logic ingress_admission_valid_s1;
   slot_cell_t ingress_admission_cell_s1;
   logic ingress_admission_fire_s1;
@@ -70,6 +73,9 @@ module mlw_admission_env
   ) u_dut (
       .clk                                   (clk),
       .rst_n                                 (rst_n),
+      .ingress_admission_valid_s0            (ingress_admission_valid_s0),
+      .ingress_admission_cell_s0             (ingress_admission_cell_s0),
+      .ingress_admission_advance_s0          (ingress_admission_advance_s0),
       .ingress_admission_valid_s1            (ingress_admission_valid_s1),
       .ingress_admission_cell_s1             (ingress_admission_cell_s1),
       .ingress_admission_fire_s1             (ingress_admission_fire_s1),
@@ -147,6 +153,10 @@ module mlw_admission_env
   int quiet_length;
   int reset_at;
   int hot_queues;
+  bit single_destination;  // every frame goes to queue 0
+  bit broadcast;  // a multicast frame goes to every port
+  bit reserve_meets_slot;
+  int reset_every;
   int preload_cells;
   int protected_reserve;
   bit dequeue_meets_pushout;
@@ -191,6 +201,9 @@ module mlw_admission_env
   bit [15:0] port_destinations[NUM_PORTS];
   bit slot_busy;
   int slot_port;
+  bit look_busy;  // a cell waits in the look-ahead stage
+  int look_port;
+  bit advance_now;
   int round_robin;
   frame_entry_t frame_table[int];
   completed_t replicator_fifo[2][$];
@@ -222,6 +235,7 @@ module mlw_admission_env
   int stable_checks;
   int previous_keys[NUM_QUEUES];
   int mismatches;
+  int next_reset;
 
   // CLOCK
   initial begin
@@ -279,6 +293,10 @@ module mlw_admission_env
     protected_reserve = NUM_CELLS / (8 * NUM_PORTS);
     dequeue_meets_pushout = 0;
     limit_every = 0;
+    single_destination = 0;
+    broadcast = 0;
+    reserve_meets_slot = 0;
+    reset_every = 0;
     case (test_name.substr(
         0, test_name.len() - BUILD.len() - 2
     ))
@@ -397,6 +415,46 @@ module mlw_admission_env
         reset_at = test_cycles / 2;
         preload_cells = NUM_CELLS - NUM_CELLS / 8;
       end
+      "slot_limit": begin
+        single_destination = 1;
+        frame_cells_min = 1;
+        frame_cells_max = 1;
+        load_percent = 100;
+        buffer_ready_percent = 100;
+        error_percent = 0;
+        limit_min = 3;
+        limit_max = 6;
+        append_percent = 60;
+        drain_percent = 40;
+      end
+      "slot_entries": begin
+        broadcast = 1;
+        multicast_percent = 70;
+        load_percent = 100;
+        buffer_ready_percent = 100;
+        error_percent = 0;
+        frame_cells_min = 1;
+        frame_cells_max = 2;
+        entry_pool = 3 * NUM_PORTS;
+        append_percent = 90;
+        drain_percent = 60;
+      end
+      "slot_reserve": begin
+        reserve_meets_slot = 1;
+        reserve_write_percent = 30;
+        reserve_max = (NUM_CELLS >= 1024) ? 8 : 3;
+        load_percent = 100;
+        frame_cells_min = 1;
+        frame_cells_max = (NUM_CELLS >= 1024) ? 8 : 3;
+        preload_cells = NUM_CELLS - NUM_CELLS / 8;
+      end
+      "slot_reset": begin
+        reset_every = 400;
+        next_reset = 400;
+        load_percent = 100;
+        frame_cells_min = 2;
+        reserve_write_percent = 3;
+      end
       default: begin
         if (!configure_shortfall_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
@@ -438,6 +496,12 @@ module mlw_admission_env
       port_destinations[port] = 16'(1) << $urandom_range(NUM_PORTS - 1, 0);
     end
     port_error_at[port] = chance(error_percent) ? $urandom_range(port_cells[port] - 1, 0) : -1;
+    if (single_destination) begin
+      port_destinations[port] = 1;
+      port_class[port] = 0;
+    end else if (broadcast && ones(port_destinations[port]) > 1) begin
+      port_destinations[port] = 16'((1 << NUM_PORTS) - 1);
+    end
   endfunction
 
   function automatic void reset_surroundings();
@@ -445,6 +509,9 @@ module mlw_admission_env
     for (int port = 0; port < NUM_PORTS; port++) new_frame(port);
     slot_busy   = 0;
     slot_port   = 0;
+    last_first_written = 0;
+    look_busy   = 0;
+    look_port   = 0;
     round_robin = 0;
     frame_table.delete();
     replicator_fifo[0].delete();
@@ -520,27 +587,36 @@ module mlw_admission_env
   bit free_now;
   int free_id_now;
 
+  function automatic slot_cell_t next_cell(int port);
+    slot_cell_t staged;
+    staged = '0;
+    staged.port = port_id_t'(port);
+    staged.first = (port_sent[port] == 0);
+    staged.last = (port_sent[port] == port_cells[port] - 1);
+    staged.error = (port_sent[port] == port_error_at[port]);
+    staged.class_id = class_id_t'(port_class[port]);
+    staged.destinations = port_map_t'(port_destinations[port]);
+    staged.fill = 7'd64;
+    return staged;
+  endfunction
+
   function automatic void drive();
-    // write slot
-    if (!slot_busy && !quiet) begin
+    // write slot, with a look-ahead stage in front of it
+    if (!look_busy && !quiet) begin
       for (int offset = 0; offset < NUM_PORTS; offset++) begin
         int port = (round_robin + offset) % NUM_PORTS;
-        if (!slot_busy && chance(load_percent)) begin
-          slot_busy   = 1;
-          slot_port   = port;
+        if (!look_busy && !(slot_busy && port == slot_port) && chance(load_percent)) begin
+          look_busy   = 1;
+          look_port   = port;
           round_robin = (port + 1) % NUM_PORTS;
         end
       end
     end
+    ingress_admission_valid_s0 = look_busy;
+    ingress_admission_cell_s0 = next_cell(look_port);
+    ingress_admission_advance_s0 = 1'b0;
     ingress_admission_valid_s1 = slot_busy;
-    ingress_admission_cell_s1 = '0;
-    ingress_admission_cell_s1.port = port_id_t'(slot_port);
-    ingress_admission_cell_s1.first = (port_sent[slot_port] == 0);
-    ingress_admission_cell_s1.last = (port_sent[slot_port] == port_cells[slot_port] - 1);
-    ingress_admission_cell_s1.error = (port_sent[slot_port] == port_error_at[slot_port]);
-    ingress_admission_cell_s1.class_id = class_id_t'(port_class[slot_port]);
-    ingress_admission_cell_s1.destinations = port_map_t'(port_destinations[slot_port]);
-    ingress_admission_cell_s1.fill = 7'd64;
+    ingress_admission_cell_s1 = next_cell(slot_port);
     ingress_admission_fire_s1 = 1'b0;
 
     // appends
@@ -634,6 +710,12 @@ module mlw_admission_env
       end else if (reserve_meets_update && dequeue_queue >= 0) begin
         write_queue = dequeue_queue;
         same_cycle_rewrites++;
+      end
+      // the charge queue of the first cell being decided
+      if (reserve_meets_slot && slot_busy && ingress_admission_cell_s1.first) begin
+        int lowest = 0;
+        while (lowest < NUM_PORTS - 1 && !ingress_admission_cell_s1.destinations[lowest]) lowest++;
+        write_queue = lowest * NUM_CLASSES + int'(ingress_admission_cell_s1.class_id);
       end
       write_value = $urandom_range(reserve_max, reserve_min);
       if (reserve_raise_only) begin
@@ -750,6 +832,38 @@ module mlw_admission_env
   charge_t charge_now;
   bit [15:0] copies_now;
 
+  // SLOT EVENTS
+  // Decisions that depend on the slot just before, or that meet a RESERVE write of their queue
+  int limit_after_accept;
+  int entries_after_accept;
+  int reserve_in_slot;
+  int mid_frame_resets;
+  bit last_first_written;
+  int last_class;
+  bit [15:0] last_copies;
+
+  function automatic void count_slot_events();
+    bit fired = ingress_admission_valid_s1 && ingress_admission_fire_s1 &&
+        !ingress_admission_cell_s1.error;
+    bit first = fired && ingress_admission_cell_s1.first;
+    bit written = first && admission_ingress_write_s1;
+    int cell_class = int'(ingress_admission_cell_s1.class_id);
+    bit [15:0] requested = 16'(ingress_admission_cell_s1.destinations);
+    if (first && last_first_written && last_class == cell_class &&
+        (requested & last_copies) != 0) begin
+      if (model.cycle_refused_limit > 0) limit_after_accept++;
+      if (model.cycle_refused_entries > 0 && ones(requested) > 1 && written) entries_after_accept++;
+    end
+    if (written && write_queue >= 0) begin
+      int lowest = 0;
+      while (lowest < NUM_PORTS - 1 && !admission_ingress_copies_s1[lowest]) lowest++;
+      if (write_queue == lowest * NUM_CLASSES + cell_class) reserve_in_slot++;
+    end
+    last_first_written = written;
+    last_class = cell_class;
+    last_copies = 16'(admission_ingress_copies_s1);
+  endfunction
+
   task automatic check();
     load_model();
     model.evaluate();
@@ -777,6 +891,9 @@ module mlw_admission_env
     // the slot fires on a drop, or on a write with a cell id
     ingress_admission_fire_s1 = ingress_admission_valid_s1 && (admission_ingress_drop_s1 ||
         (admission_ingress_write_s1 && free_cells > 0 && chance(buffer_ready_percent)));
+    advance_now = !slot_busy || ingress_admission_fire_s1;
+    ingress_admission_advance_s0 = advance_now;
+    count_slot_events();
     #1;
     model.fire = ingress_admission_fire_s1;
     model.evaluate_statistics();
@@ -845,6 +962,12 @@ module mlw_admission_env
       slot_busy = 0;
     end
 
+    if (advance_now) begin
+      slot_busy = look_busy;
+      slot_port = look_port;
+      look_busy = 0;
+    end
+
     if (free_now) begin
       free_cells += frame_table[free_id_now].cells;
       frame_table.delete(free_id_now);
@@ -903,6 +1026,8 @@ module mlw_admission_env
              model.count_shortfall_refused);
     $display("  exempt cells past a cut reserve %0d, shortfalls replaced %0d",
              model.count_kept_used, model.count_shortfall_replaced);
+    $display("  after an accepted copy: limit %0d entries %0d, RESERVE in the slot %0d, resets %0d",
+             limit_after_accept, entries_after_accept, reserve_in_slot, mid_frame_resets);
     case (kind)
       "refusal": begin
         if (model.count_refused_limit == 0) missing = "limit refusal";
@@ -956,6 +1081,18 @@ module mlw_admission_env
         if (model.count_shortfall_refused == 0) missing = "first cell refused for a shortfall";
         if (model.count_kept_used == 0) missing = "exempt frame continued past a cut reserve";
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+      end
+      "slot_limit": begin
+        if (limit_after_accept < 20) missing = "limit refusal right after an accepted copy";
+      end
+      "slot_entries": begin
+        if (entries_after_accept < 10) missing = "entry refusal right after accepted copies";
+      end
+      "slot_reserve": begin
+        if (reserve_in_slot < 20) missing = "RESERVE write on the queue the slot charges";
+      end
+      "slot_reset": begin
+        if (mid_frame_resets < 4) missing = "reset with cells in both slot stages";
       end
       default: missing = finish_shortfall_test(kind);
     endcase
@@ -1081,7 +1218,12 @@ module mlw_admission_env
         check();
         #(CLOCK_HALF - 1) clk = 1'b1;
         update();
-        if (cycle == reset_at) begin
+        if (cycle == reset_at || (reset_every > 0 && cycle >= next_reset && look_busy &&
+                                  slot_busy && port_sent[slot_port] > 0)) begin
+          if (reset_every > 0) begin
+            mid_frame_resets++;
+            next_reset = cycle + reset_every;
+          end
           #1 rst_n = 1'b0;
           reset_surroundings();
           #1 rst_n = 1'b1;

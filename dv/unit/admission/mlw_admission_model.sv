@@ -103,7 +103,7 @@ class mlw_admission_model #(
   int entries_returned_history[2];
   bit guard[NUM_PORTS];
   bit kept[NUM_PORTS];  // exempt frames in flight when their charge queue was written
-  bit frame_tail[NUM_PORTS];  // admitted with the pushout enable low
+  bit frame_tail[NUM_PORTS];  // admitted with the pushout enable low, and low since
   int raise;
   int raise_of[NUM_QUEUES];
   int raise_summed;  // every increase added, as before the raise was kept per queue
@@ -593,6 +593,11 @@ class mlw_admission_model #(
       demand = DEMAND_CYCLES;
     end else if (demand > 0) begin
       demand--;
+    end
+
+    // A frame admitted in tail-drop mode may be cut once pushout is enabled, as in the checker
+    if (pushout_enable) begin
+      foreach (frame_tail[tracked]) frame_tail[tracked] = 0;
     end
 
     // coverage of the cycle

@@ -26,6 +26,9 @@ module mlw_ingress_tb;
   logic [NUM_PORTS-1:0][BEAT_BYTES-1:0] s_axis_tkeep;
   logic [NUM_PORTS-1:0] s_axis_tlast;
   logic [NUM_PORTS-1:0][TUSER_W-1:0] s_axis_tuser;
+  logic ingress_admission_valid_s0;
+  slot_cell_t ingress_admission_cell_s0;
+  logic ingress_admission_advance_s0;
   logic ingress_admission_valid_s1;
   slot_cell_t ingress_admission_cell_s1;
   logic ingress_admission_fire_s1;
@@ -64,6 +67,9 @@ module mlw_ingress_tb;
       .s_axis_tkeep                 (s_axis_tkeep),
       .s_axis_tlast                 (s_axis_tlast),
       .s_axis_tuser                 (s_axis_tuser),
+      .ingress_admission_valid_s0   (ingress_admission_valid_s0),
+      .ingress_admission_cell_s0    (ingress_admission_cell_s0),
+      .ingress_admission_advance_s0 (ingress_admission_advance_s0),
       .ingress_admission_valid_s1   (ingress_admission_valid_s1),
       .ingress_admission_cell_s1    (ingress_admission_cell_s1),
       .ingress_admission_fire_s1    (ingress_admission_fire_s1),
