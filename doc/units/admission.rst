@@ -234,12 +234,13 @@ With the registered need the worst path starts at the free entries from the queu
 (``queue_free_entries``) and ends at the pending-frame total of the entry pool, which the slot
 decision then still updated through a count of the accepted copies and an adder.
 
-The last column is the present RTL: the registered slot outcome, the pool compares against
-thresholds summed from flops, the carry-save tests and the one-bit Max key. Its netlist was timed
-after the timing script started to buffer high-fanout nets by gain, where the earlier columns kept
-nets that the old repair by load location had left unbuffered. Part of the gain is therefore the
-script's, not the RTL's. The worst path now runs from the class field of the slot cell to the
-held-cell candidate of a released frame.
+The last column is the RTL with the registered slot outcome, the pool compares against
+thresholds summed from flops, the carry-save tests and the one-bit Max key, before the look-ahead
+stage. Its netlist was timed after the timing script started to buffer high-fanout nets by gain,
+where the earlier columns kept nets that the old repair by load location had left unbuffered. Part
+of the gain is therefore the script's, not the RTL's. The worst path then ran from the class field
+of the slot cell to the held-cell candidate of a released frame. The RTL with the look-ahead stage
+has not been synthesized yet.
 
 Held totals
 -----------
