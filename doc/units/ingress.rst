@@ -189,6 +189,9 @@ ingress_rate             all ports back to back with frames up to 512 bytes, the
                          a cell in at least 97% of the cycles in which every port has frames to
                          send (scaled by NUM_PORTS / 8 below eight ports)
 ingress_reset            four resets under traffic, tready checked across each release
+ingress_one_beat         all ports back to back with frames of one beat, every cell a first and
+                         last cell, the slot must take a cell in at least 97% of the cycles in
+                         which every port has frames to send
 ======================== =====================================================================
 
 The testbench builds at every size with ``-G``. All tests pass at V16, V8 and the small size.
