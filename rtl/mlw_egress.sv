@@ -54,16 +54,15 @@ module mlw_egress
   localparam int unsigned PREFETCH_CELLS = 2;
   localparam int unsigned PREFETCH_W = 2;
 
-  // A late refill must win within its lead of LATE_MARGIN beats (4.1 cycles each at line rate),
-  // which has to cover one turn of the round robin over the ports and the read path.
+  // A late refill must win within its lead of LATE_MARGIN beats (4.1 cycles each at line rate).
+  // The lead covers one read of every other port, the read path, and the cycles in which the
+  // writer forces the refill's bank.
   localparam int unsigned READ_PATH_CYCLES = 5;  // decision, read, data register, slot, beat
   localparam int unsigned LATE_MARGIN = (NUM_PORTS + READ_PATH_CYCLES) / 4 + 1;
 
-  // Start reads of a port that has waited DUE_WAIT cycles since its tlast go ahead of fresh
-  // starts, and after OVERDUE_WAIT also ahead of late refills. This keeps the gap inside the
-  // turnover bound of 43 cycles when every port turns over at once.
+  // Start reads of a port that has waited DUE_WAIT cycles since its tlast join late refills at
+  // the top of the read order, which keeps the gap inside the turnover bound of 43 cycles.
   localparam int unsigned DUE_WAIT = 12;
-  localparam int unsigned OVERDUE_WAIT = 24;
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
 
@@ -77,7 +76,8 @@ module mlw_egress
   logic [NUM_PORTS-1:0] port_read_protected;
   logic [NUM_PORTS-1:0] port_read_late;
   logic [NUM_PORTS-1:0] port_read_due;
-  logic [NUM_PORTS-1:0] port_read_overdue;
+  logic [NUM_PORTS-1:0] port_read_pair;
+  logic [NUM_PORTS-1:0] port_start_pending;
   cell_id_t [NUM_PORTS-1:0] port_read_cell;
   logic [NUM_PORTS-1:0] port_read_last;
   cell_id_t [NUM_PORTS-1:0] port_read_frame;
@@ -96,11 +96,21 @@ module mlw_egress
 
   // READ-SLOT ARBITER
   logic [NUM_PORTS-1:0] read_request;
-  logic [NUM_PORTS-1:0] read_late;
   logic [NUM_PORTS-1:0] read_protected;
-  logic [NUM_PORTS-1:0] read_due;
-  logic [NUM_PORTS-1:0] read_overdue;
   logic [NUM_PORTS-1:0] read_urgent;
+  logic [NUM_PORTS-1:0] top_ready;  // at the top level, whatever the forced bank
+  logic [NUM_PORTS-1:0] top_request;
+  logic [NUM_PORTS-1:0] top_fresh;
+  logic [NUM_PORTS-1:0] top_reenter;
+  logic [NUM_PORTS-1:0] top_member;  // holds a place in the age order
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] top_older;  // [i][j]: port i holds the older place
+  logic [NUM_PORTS-1:0] top_grant;
+  logic top_grant_valid;
+  logic lower_grant_valid;
+  logic [NUM_PORTS-1:0] lower_grant;
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_index_t lower_grant_index;  // the one-hot grant is merged with the top level's
+  /* verilator lint_on UNUSEDSIGNAL */
   logic read_grant_valid;
   logic [NUM_PORTS-1:0] read_grant;
   port_index_t read_grant_index;
@@ -119,11 +129,10 @@ module mlw_egress
     assign port_data_valid[p]   = data_valid && (data_port == port_index_t'(p));
 
     mlw_egress_port #(
-        .NUM_CLASSES (NUM_CLASSES),
-        .PORT_INDEX  (p),
-        .LATE_MARGIN (LATE_MARGIN),
-        .DUE_WAIT    (DUE_WAIT),
-        .OVERDUE_WAIT(OVERDUE_WAIT)
+        .NUM_CLASSES(NUM_CLASSES),
+        .PORT_INDEX (p),
+        .LATE_MARGIN(LATE_MARGIN),
+        .DUE_WAIT   (DUE_WAIT)
     ) u_port (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -146,7 +155,8 @@ module mlw_egress
         .read_protected  (port_read_protected[p]),
         .read_late       (port_read_late[p]),
         .read_due        (port_read_due[p]),
-        .read_overdue    (port_read_overdue[p]),
+        .read_pair       (port_read_pair[p]),
+        .start_pending   (port_start_pending[p]),
         .read_cell       (port_read_cell[p]),
         .read_last       (port_read_last[p]),
         .read_frame      (port_read_frame[p]),
@@ -211,11 +221,15 @@ module mlw_egress
 
   // READ-SLOT ARBITER
   // The decision for cycle N is made in cycle N-1. A port whose next cell sits in the bank that
-  // the writer must have this cycle drops out of the decision. Six levels share one pointer:
-  // overdue starts, late refills, due starts, protected starts, other starts, then every other
-  // refill. A start is one of the first two cells of a frame.
+  // the writer must have this cycle drops out of the decision. A start is one of the first two
+  // cells of a frame. Late refills and the starts of ports that have waited DUE_WAIT cycles form
+  // the top level, served oldest first. Below it, protected starts, other starts and every other
+  // refill share one round robin.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      top_ready[p] = port_read_ready[p]
+          && (port_prefetch_cells[p] < PREFETCH_W'(PREFETCH_CELLS))
+          && (port_read_late[p] || port_read_due[p]);
       read_request[p] = port_read_ready[p]
           && (port_prefetch_cells[p] < PREFETCH_W'(PREFETCH_CELLS))
           && !(buffer_egress_avoid_valid
@@ -223,24 +237,59 @@ module mlw_egress
     end
   end
 
-  assign read_late      = read_request & port_read_late;
-  assign read_protected = read_request & port_read_protected;
-  assign read_due       = read_request & port_read_due;
-  assign read_overdue   = read_request & port_read_overdue;
+  assign top_request = top_ready & read_request;
+  assign top_fresh   = top_ready & ~top_member;
 
+  // TOP LEVEL, OLDEST FIRST
+  // A port takes its place when its read reaches the top level and keeps it while the forced
+  // bank holds the read back. A first start gives its place up at the grant and takes a new one
+  // behind every other port, so a port is served at most once ahead of any read already waiting.
+  // Ports arriving together are ordered by index.
   always_comb begin
-    if (read_overdue != '0) begin
-      read_urgent = read_overdue;
-    end else if (read_late != '0) begin
-      read_urgent = read_late;
-    end else if (read_due != '0) begin
-      read_urgent = read_due;
-    end else if (read_protected != '0) begin
-      read_urgent = read_protected;
-    end else begin
-      read_urgent = port_read_urgent;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      top_grant[i] = top_request[i];
+      for (int unsigned j = 0; j < NUM_PORTS; j++) begin
+        if (j != i && top_request[j]) begin
+          if (top_member[j] && top_member[i] ? top_older[j][i]
+              : top_member[j] || (!top_member[i] && (j < i))) begin
+            top_grant[i] = 1'b0;
+          end
+        end
+      end
     end
   end
+
+  assign top_grant_valid = (top_request != '0);
+  assign top_reenter = top_grant & port_read_pair;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_member <= '0;
+    end else begin
+      top_member <= top_reenter | ((top_ready | (top_member & port_start_pending)) & ~top_grant);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_age_row
+    for (genvar j = 0; j < NUM_PORTS; j++) begin : g_age_column
+      if (i != j) begin : g_pair
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            top_older[i][j] <= 1'b0;
+          end else if (top_reenter[i] || top_reenter[j] || top_fresh[i] || top_fresh[j]) begin
+            top_older[i][j] <= top_reenter[j]
+                || (!top_reenter[i] && top_fresh[j] && (!top_fresh[i] || (i < j)));
+          end
+        end
+      end else begin : g_self
+        assign top_older[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // LOWER LEVELS
+  assign read_protected = read_request & port_read_protected;
+  assign read_urgent = (read_protected != '0) ? read_protected : port_read_urgent;
 
   mlw_rr_arbiter #(
       .WIDTH(NUM_PORTS)
@@ -249,11 +298,23 @@ module mlw_egress
       .rst_n      (rst_n),
       .request    (read_request),
       .urgent     (read_urgent),
-      .advance    (1'b1),
-      .grant_valid(read_grant_valid),
-      .grant      (read_grant),
-      .grant_index(read_grant_index)
+      .advance    (!top_grant_valid),
+      .grant_valid(lower_grant_valid),
+      .grant      (lower_grant),
+      .grant_index(lower_grant_index)
   );
+
+  assign read_grant_valid = top_grant_valid || lower_grant_valid;
+  assign read_grant = top_grant_valid ? top_grant : lower_grant;
+
+  always_comb begin
+    read_grant_index = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (read_grant[p]) begin
+        read_grant_index = read_grant_index | port_index_t'(p);
+      end
+    end
+  end
 
   always_comb begin
     read_cell_next  = '0;

@@ -2,12 +2,11 @@
 module mlw_egress_port
   import mlw_pkg::*;
 #(
-    parameter  int unsigned NUM_CLASSES  = 8,
-    parameter  int unsigned PORT_INDEX   = 0,
-    parameter  int unsigned LATE_MARGIN  = 6,
-    parameter  int unsigned DUE_WAIT     = 12,
-    parameter  int unsigned OVERDUE_WAIT = 24,
-    localparam int unsigned PREFETCH_W   = 2
+    parameter  int unsigned NUM_CLASSES = 8,
+    parameter  int unsigned PORT_INDEX  = 0,
+    parameter  int unsigned LATE_MARGIN = 6,
+    parameter  int unsigned DUE_WAIT    = 12,
+    localparam int unsigned PREFETCH_W  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,7 +37,8 @@ module mlw_egress_port
     output logic read_protected,
     output logic read_late,
     output logic read_due,
-    output logic read_overdue,
+    output logic read_pair,  // a first start, with the second to follow
+    output logic start_pending,  // the first start is read and the second is not
     output cell_id_t read_cell,
     output logic read_last,
     output cell_id_t read_frame,
@@ -60,7 +60,7 @@ module mlw_egress_port
 
   localparam int unsigned QUEUE_BASE = PORT_INDEX * NUM_CLASSES;
   localparam int unsigned URGENT_CELLS = 2;
-  localparam int unsigned WAIT_W = $clog2(OVERDUE_WAIT + 1);
+  localparam int unsigned WAIT_W = $clog2(DUE_WAIT + 1);
 
   typedef enum logic [1:0] {
     PORT_CHOOSE = 2'd0,
@@ -88,9 +88,8 @@ module mlw_egress_port
   logic frame_started;
 
   logic start_waiting;
-  logic [WAIT_W-1:0] start_wait;  // saturates at OVERDUE_WAIT
+  logic [WAIT_W-1:0] start_wait;  // saturates at DUE_WAIT
   logic start_due;
-  logic start_overdue;
 
   // FRAME CHOICE
   mlw_drr_scheduler #(
@@ -172,7 +171,9 @@ module mlw_egress_port
   assign read_protected = read_urgent && pending_protected;
   assign read_late = refill_late && !read_urgent;
   assign read_due = read_urgent && start_due;
-  assign read_overdue = read_urgent && start_overdue;
+  assign read_pair = frame_start ? (response_frame.cells != frame_cells_t'(1))
+      : ((urgent_left == 2'(URGENT_CELLS)) && (cells_left != frame_cells_t'(1)));
+  assign start_pending = (urgent_left == 2'(URGENT_CELLS - 1)) && (cells_left != '0);
   assign read_last = frame_start ? (response_frame.cells == frame_cells_t'(1))
       : (cells_left == frame_cells_t'(1));
   assign read_frame = frame_start ? response_frame.frame : frame_id;
@@ -224,8 +225,8 @@ module mlw_egress_port
 
   // START WAIT
   // Counts from the tlast that ended the previous frame, or from the choice on an idle port, to
-  // the first beat. The due flags are registered, so their compares stay off the read-slot path
-  // and they run one cycle behind the count.
+  // the first beat. The due flag is registered, so its compare stays off the read-slot path and
+  // it runs one cycle behind the count.
   assign start_waiting = (state == PORT_WAIT)
       || ((state == PORT_SEND) && !frame_started)
       || ((state == PORT_CHOOSE) && choice_valid && !egress_pause);
@@ -235,7 +236,7 @@ module mlw_egress_port
       start_wait <= '0;
     end else if (!start_waiting) begin
       start_wait <= '0;
-    end else if (start_wait != WAIT_W'(OVERDUE_WAIT)) begin
+    end else if (start_wait != WAIT_W'(DUE_WAIT)) begin
       start_wait <= start_wait + 1'b1;
     end
   end
@@ -243,10 +244,8 @@ module mlw_egress_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_due <= 1'b0;
-      start_overdue <= 1'b0;
     end else begin
       start_due <= start_waiting && (start_wait >= WAIT_W'(DUE_WAIT - 1));
-      start_overdue <= start_waiting && (start_wait >= WAIT_W'(OVERDUE_WAIT - 1));
     end
   end
 

@@ -88,6 +88,7 @@ module mlw_egress_env
   longint last_tlast[NUM_PORTS];
   longint gap_start[NUM_PORTS];
   int unsigned gap_cancels[NUM_PORTS];  // cancelled dequeues since the tlast
+  longint gap_restart[NUM_PORTS];  // cycle after the last cancelled answer of the gap, or -1
   bit gap_unqueued[NUM_PORTS];  // no frame queued or dequeued at some cycle of the gap
   longint choice_cycle[NUM_PORTS];
   int unsigned last_uid[NUM_QUEUES];
@@ -141,6 +142,9 @@ module mlw_egress_env
   longint choice_latency_sum = 0;
   longint choice_latency_count = 0;
   longint gap_max = 0;
+  longint cancel_gap_max = 0;  // longest gap after the last cancel, where a dequeue was cancelled
+  longint cancel_gap_raw = 0;
+  int unsigned cancel_gap_cancels = 0;
   longint gap_sum = 0;
   longint gap_count = 0;
   longint protected_latency_max = 0;
@@ -324,6 +328,7 @@ module mlw_egress_env
       last_tlast[p] = -1;
       gap_start[p] = -1;
       gap_cancels[p] = 0;
+      gap_restart[p] = -1;
       gap_unqueued[p] = 1'b0;
       choice_cycle[p] = -1;
       mac_fifo[p].delete();
@@ -651,6 +656,9 @@ module mlw_egress_env
         end else begin
           cancelled++;
           gap_cancels[p]++;
+          if (gap_start[p] >= 0) begin
+            gap_restart[p] = cycle + 1;
+          end
         end
       end
 
@@ -794,17 +802,27 @@ module mlw_egress_env
           end
           if (gap_start[p] >= 0) begin
             longint gap;
+            longint bounded_gap;
             gap = cycle - gap_start[p];
             gap_sum += gap;
             gap_count++;
             if (gap > gap_max) begin
               gap_max = gap;
             end
-            if (scenario.check_gap && gap > scenario.gap_bound && !gap_unqueued[p]) begin
+
+            // A cancelled dequeue restarts the bound from the cycle after its answer
+            bounded_gap = (gap_restart[p] > gap_start[p]) ? cycle - gap_restart[p] : gap;
+            if (gap_cancels[p] != 0 && bounded_gap > cancel_gap_max) begin
+              cancel_gap_max = bounded_gap;
+              cancel_gap_raw = gap;
+              cancel_gap_cancels = gap_cancels[p];
+            end
+            if (scenario.check_gap && bounded_gap > scenario.gap_bound && !gap_unqueued[p]) begin
               fail($sformatf(
-                   "port %0d waited %0d cycles from tlast to the next first beat, with %0d cancelled dequeues",
+                   "port %0d waited %0d cycles from tlast to the next first beat, %0d of them after the last of %0d cancelled dequeues",
                    p,
                    gap,
+                   bounded_gap,
                    gap_cancels[p]
                    ));
             end
@@ -901,6 +919,7 @@ module mlw_egress_env
             last_tlast[p] = cycle;
             gap_start[p] = -1;
             gap_cancels[p] = 0;
+            gap_restart[p] = -1;
             gap_unqueued[p] = 1'b0;
             if (!egress_pause[p]) begin
               for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -1023,14 +1042,15 @@ module mlw_egress_env
 
   // READ ORDER COUNTS
   // A level that never met a lower one leaves its place in the order untested. Late and plain
-  // refills meet starts on every build. Only a common turnover at 16 ports makes starts overdue,
-  // so the smaller builds are checked read by read but not counted for all six levels.
+  // refills meet starts on every build. Only a common turnover at 16 ports makes many starts due,
+  // so the smaller builds are checked read by read but not counted for every level. Late refills
+  // and due starts share the top level, where they must also have met each other.
   function automatic void check_order_counts();
-    string names[6] = '{"overdue", "late", "due", "protected", "start", "refill"};
+    string names[5] = '{"late", "due", "protected", "start", "refill"};
     string text;
     bit all_levels;
     text = "";
-    for (int unsigned l = 0; l < 6; l++) begin
+    for (int unsigned l = 0; l < 5; l++) begin
       text = {
         text, $sformatf(" %s %0d/%0d", names[l], u_order.level_wins[l], u_order.level_passed[l])
       };
@@ -1040,17 +1060,24 @@ module mlw_egress_env
     $display(
         "env %0dx%0d %s: a late refill waited at most %0d cycles from its first decision, with at most %0d reads served ahead of it",
         NUM_PORTS, NUM_CLASSES, test_name, u_order.late_wait_max, u_order.late_passed_max);
+    $display(
+        "env %0dx%0d %s: a top-level read waited at most %0d decisions, passed at most %0d times and kept out by the forced bank at most %0d times; late refills and due starts met %0d times",
+        NUM_PORTS, NUM_CLASSES, test_name, u_order.top_wait_max, u_order.top_passed_max,
+        u_order.top_blocked_max, u_order.top_mixed);
     if (scenario.late_margin) begin
       return;
     end
     all_levels = scenario.turnover && NUM_PORTS >= 16;
-    for (int unsigned l = 0; l < 5; l++) begin
-      if ((all_levels || l == 1) && u_order.level_wins[l] < ORDER_MIN_EVENTS) begin
+    for (int unsigned l = 0; l < 4; l++) begin
+      if ((all_levels || l == 0) && u_order.level_wins[l] < ORDER_MIN_EVENTS) begin
         fail($sformatf("only %0d %s reads won the slot", u_order.level_wins[l], names[l]));
       end
     end
-    for (int unsigned l = 1; l < 6; l++) begin
-      if ((all_levels || l == 5) && u_order.level_passed[l] < ORDER_MIN_EVENTS) begin
+    if (all_levels && u_order.top_mixed < ORDER_MIN_EVENTS) begin
+      fail($sformatf("late refills and due starts met only %0d times", u_order.top_mixed));
+    end
+    for (int unsigned l = 2; l < 5; l++) begin
+      if ((all_levels || l == 4) && u_order.level_passed[l] < ORDER_MIN_EVENTS) begin
         fail($sformatf(
              "a %s read lost to a higher level only %0d times", names[l], u_order.level_passed[l]));
       end
@@ -1218,6 +1245,11 @@ module mlw_egress_env
       $display(
           "env %0dx%0d %s: tlast to next first beat (next frame queued) max %0d mean %0.1f cycles over %0d gaps",
           NUM_PORTS, NUM_CLASSES, test_name, gap_max, real'(gap_sum) / real'(gap_count), gap_count);
+    end
+    if (cancelled != 0) begin
+      $display(
+          "env %0dx%0d %s: after a cancelled dequeue, the next first beat came at most %0d cycles after the last cancel (%0d after the tlast, %0d cancels)",
+          NUM_PORTS, NUM_CLASSES, test_name, cancel_gap_max, cancel_gap_raw, cancel_gap_cancels);
     end
     if (protected_latency_count != 0) begin
       $display(

@@ -1,4 +1,4 @@
-// Read-slot order model of the egress unit, following the six levels from the unit's ports.
+// Read-slot order model of the egress unit, following the read order from the unit's ports.
 module mlw_egress_order_model
   import mlw_pkg::*;
 #(
@@ -38,10 +38,9 @@ module mlw_egress_order_model
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
   localparam int unsigned LATE_MARGIN = (NUM_PORTS + 5) / 4 + 1;  // beats
   localparam int unsigned DUE_WAIT = 12;
-  localparam int unsigned OVERDUE_WAIT = 24;
   localparam int unsigned START_CELLS = 2;
   localparam int unsigned PREFETCH_CELLS = 2;
-  localparam int unsigned LEVELS = 6;
+  localparam int unsigned LEVELS = 5;
 
   // Line rate in 1/512 beat per cycle, and the sink work limit of 32 beats
   localparam int unsigned PACE_STEP = 125;
@@ -51,13 +50,13 @@ module mlw_egress_order_model
   localparam int unsigned WORK_LIMIT = 32 * PACE_PERIOD - 1;
   localparam int unsigned SINK_BEATS = 8;
 
+  // Late refills and due starts both belong to the top level, served oldest first
   typedef enum int {
-    LEVEL_OVERDUE   = 0,
-    LEVEL_LATE      = 1,
-    LEVEL_DUE       = 2,
-    LEVEL_PROTECTED = 3,
-    LEVEL_START     = 4,
-    LEVEL_REFILL    = 5
+    LEVEL_LATE      = 0,
+    LEVEL_DUE       = 1,
+    LEVEL_PROTECTED = 2,
+    LEVEL_START     = 3,
+    LEVEL_REFILL    = 4
   } level_e;
 
   // PORT STATE
@@ -80,8 +79,16 @@ module mlw_egress_order_model
   bit tvalid_previous[NUM_PORTS];
   bit taken_previous[NUM_PORTS];
 
+  // TOP-LEVEL AGE
+  // A port holds a place from the decision in which its read first belongs to the top level. A
+  // granted first start takes a new place behind every other port, and other grants give the
+  // place up. Places taken in one decision are ordered by port index.
+  bit member[NUM_PORTS];
+  longint place[NUM_PORTS];
+  longint next_place;
+
   // DECISION
-  int unsigned pointer;
+  int unsigned pointer;  // of the lower levels
   bit decided;
   int expected_port;
   level_e expected_level;
@@ -95,6 +102,13 @@ module mlw_egress_order_model
   longint decisions = 0;
   longint level_wins[LEVELS];
   longint level_passed[LEVELS];  // a candidate of this level lost to a higher level
+  longint top_mixed = 0;  // a late refill lost to a due start or the other way round
+  longint top_wait_max = 0;  // decisions from a top-level read's first decision to its read
+  longint top_passed_max = 0;
+  longint top_blocked_max = 0;  // decisions in that wait that the forced bank kept it out of
+  longint top_since[NUM_PORTS];
+  int unsigned top_passed[NUM_PORTS];
+  int unsigned top_blocked[NUM_PORTS];
   longint late_wait_max = 0;  // cycles from a late refill's first decision to its read
   longint late_since[NUM_PORTS];
   int unsigned late_passed[NUM_PORTS];  // reads served while the late refill waited
@@ -111,7 +125,6 @@ module mlw_egress_order_model
 
   function automatic string level_name(level_e level);
     case (level)
-      LEVEL_OVERDUE:   return "overdue start";
       LEVEL_LATE:      return "late refill";
       LEVEL_DUE:       return "due start";
       LEVEL_PROTECTED: return "protected start";
@@ -134,6 +147,7 @@ module mlw_egress_order_model
   function automatic void forget();
     pointer = 0;
     decided = 1'b0;
+    next_place = 0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       sending[p] = 1'b0;
       outstanding[p] = 1'b0;
@@ -154,6 +168,11 @@ module mlw_egress_order_model
       candidate[p] = 1'b0;
       late_since[p] = -1;
       late_passed[p] = 0;
+      member[p] = 1'b0;
+      place[p] = 0;
+      top_since[p] = -1;
+      top_passed[p] = 0;
+      top_blocked[p] = 0;
       tvalid_previous[p] = 1'b0;
       taken_previous[p] = 1'b0;
     end
@@ -166,6 +185,10 @@ module mlw_egress_order_model
       level_passed[l] = 0;
     end
   end
+
+  function automatic int level_rank(level_e level);
+    return (level <= LEVEL_DUE) ? 0 : int'(level) - 1;
+  endfunction
 
   function automatic bit has_choice(int unsigned port);
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -246,8 +269,13 @@ module mlw_egress_order_model
           decisions++;
           level_wins[candidate_level[read_port]]++;
           for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-            if (candidate[p] && candidate_level[p] > candidate_level[read_port]) begin
+            if (candidate[p] && level_rank(candidate_level[p]) > level_rank(candidate_level[read_port])) begin
               level_passed[candidate_level[p]]++;
+            end
+            if (candidate[p] && level_rank(candidate_level[p]) == 0
+                && level_rank(candidate_level[read_port]) == 0
+                && candidate_level[p] != candidate_level[read_port]) begin
+              top_mixed++;
             end
           end
         end
@@ -268,7 +296,41 @@ module mlw_egress_order_model
             late_passed[p]++;
           end
         end
-        pointer = (int'(read_port) + 1) % NUM_PORTS;
+        // A top-level read is passed at most once by every other port, and once more for each
+        // decision in which the forced bank keeps it out.
+        if (top_since[read_port] >= 0) begin
+          if (now - top_since[read_port] > top_wait_max) begin
+            top_wait_max = now - top_since[read_port];
+          end
+          if (top_passed[read_port] > top_passed_max) begin
+            top_passed_max = top_passed[read_port];
+          end
+          if (top_blocked[read_port] > top_blocked_max) begin
+            top_blocked_max = top_blocked[read_port];
+          end
+          top_since[read_port] = -1;
+          top_passed[read_port] = 0;
+          top_blocked[read_port] = 0;
+        end
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          if (top_since[p] >= 0 && int'(p) != read_port) begin
+            top_passed[p]++;
+            if (top_passed[p] > NUM_PORTS - 1 + top_blocked[p]) begin
+              model_error($sformatf(
+                          "port %0d (%s) was passed %0d times at the top level, %0d of them in forced-bank decisions",
+                          p,
+                          level_name(
+                              candidate_level[p]
+                          ),
+                          top_passed[p],
+                          top_blocked[p]
+                          ));
+            end
+          end
+        end
+        if (level_rank(candidate_level[read_port]) != 0) begin
+          pointer = (int'(read_port) + 1) % NUM_PORTS;
+        end
         reads[read_port]++;
         cells_held[read_port]++;
         next_known[read_port] = 1'b0;
@@ -313,39 +375,89 @@ module mlw_egress_order_model
       decided = 1'b1;
       expected_port = -1;
       expected_level = LEVEL_REFILL;
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        candidate[p] = next_known[p] && (reads[p] < frame_cells[p])
-            && (cells_held[p] < PREFETCH_CELLS)
-            && !(buffer_egress_avoid_valid && cell_bank(next_cell[p]) == buffer_egress_avoid_bank);
-        candidate_cell[p] = next_cell[p];
-        if (reads[p] < START_CELLS) begin
-          if (wait_run[p] >= OVERDUE_WAIT) begin
-            candidate_level[p] = LEVEL_OVERDUE;
-          end else if (wait_run[p] >= DUE_WAIT) begin
-            candidate_level[p] = LEVEL_DUE;
-          end else if (protected_frame[p]) begin
-            candidate_level[p] = LEVEL_PROTECTED;
+      begin
+        bit ready[NUM_PORTS];
+        bit top[NUM_PORTS];
+        longint order[NUM_PORTS];
+        longint oldest;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          ready[p] = next_known[p] && (reads[p] < frame_cells[p]) && (cells_held[p] < PREFETCH_CELLS);
+          candidate[p] = ready[p]
+              && !(buffer_egress_avoid_valid && cell_bank(next_cell[p]) == buffer_egress_avoid_bank);
+          candidate_cell[p] = next_cell[p];
+          if (reads[p] < START_CELLS) begin
+            if (wait_run[p] >= DUE_WAIT) begin
+              candidate_level[p] = LEVEL_DUE;
+            end else if (protected_frame[p]) begin
+              candidate_level[p] = LEVEL_PROTECTED;
+            end else begin
+              candidate_level[p] = LEVEL_START;
+            end
+          end else if (started[p] && longint'(reads[p] * BEATS_PER_CELL)
+                       < pace_units[p] / PACE_PERIOD + LATE_MARGIN) begin
+            candidate_level[p] = LEVEL_LATE;
           end else begin
-            candidate_level[p] = LEVEL_START;
+            candidate_level[p] = LEVEL_REFILL;
           end
-        end else if (started[p] && longint'(reads[p] * BEATS_PER_CELL)
-                     < pace_units[p] / PACE_PERIOD + LATE_MARGIN) begin
-          candidate_level[p] = LEVEL_LATE;
-        end else begin
-          candidate_level[p] = LEVEL_REFILL;
+          top[p] = ready[p] && level_rank(candidate_level[p]) == 0;
+          if (candidate[p] && candidate_level[p] == LEVEL_LATE && late_since[p] < 0) begin
+            late_since[p] = now;
+          end
+          if (top[p] && top_since[p] < 0) begin
+            top_since[p] = now;
+          end
+          if (top[p] && !candidate[p]) begin
+            top_blocked[p]++;
+          end
+          if (candidate[p] && level_rank(candidate_level[p]) < level_rank(expected_level)) begin
+            expected_level = candidate_level[p];
+          end
         end
-        if (candidate[p] && candidate_level[p] == LEVEL_LATE && late_since[p] < 0) begin
-          late_since[p] = now;
+
+        // Top level: the oldest place wins, and a port arriving now is younger than every port
+        // that holds one.
+        oldest = -1;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          order[p] = member[p] ? place[p] : next_place + p;
+          if (candidate[p] && top[p] && (oldest < 0 || order[p] < oldest)) begin
+            oldest = order[p];
+            expected_port = int'(p);
+            expected_level = candidate_level[p];
+          end
         end
-        if (candidate[p] && candidate_level[p] < expected_level) begin
-          expected_level = candidate_level[p];
+
+        // Lower levels: round robin from the pointer within the highest level that has a read
+        if (expected_port < 0) begin
+          for (int unsigned offset = 0; offset < NUM_PORTS; offset++) begin
+            int unsigned p;
+            p = (pointer + offset) % NUM_PORTS;
+            if (expected_port < 0 && candidate[p] && candidate_level[p] == expected_level) begin
+              expected_port = int'(p);
+            end
+          end
         end
-      end
-      for (int unsigned offset = 0; offset < NUM_PORTS; offset++) begin
-        int unsigned p;
-        p = (pointer + offset) % NUM_PORTS;
-        if (expected_port < 0 && candidate[p] && candidate_level[p] == expected_level) begin
-          expected_port = int'(p);
+
+        // Places after this decision
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          if (top[p] && !member[p]) begin
+            member[p] = 1'b1;
+            place[p]  = next_place + p;
+          end
+        end
+        next_place += NUM_PORTS;
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          bit pending_second;
+          pending_second = (reads[p] == 1) && (frame_cells[p] >= START_CELLS);
+          if (int'(p) == expected_port && top[p]) begin
+            if (reads[p] == 0 && frame_cells[p] >= START_CELLS) begin
+              place[p] = next_place;
+              next_place++;
+            end else begin
+              member[p] = 1'b0;
+            end
+          end else if (member[p] && !top[p] && !pending_second) begin
+            member[p] = 1'b0;
+          end
         end
       end
 

@@ -5,6 +5,7 @@ module mlw_egress_tb;
   logic [2:0] done;
   logic [2:0] failed;
   string test_name;
+  string result_name;  // the list line's own name, when it differs from the test
   longint watchdog_cycles;
   longint cycle = 0;
 
@@ -45,6 +46,9 @@ module mlw_egress_tb;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "egress_smoke";
     end
+    if (!$value$plusargs("name=%s", result_name)) begin
+      result_name = test_name;
+    end
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
       watchdog_cycles = 400000;
     end
@@ -55,18 +59,18 @@ module mlw_egress_tb;
   always @(posedge clk) begin
     if (u_env_v16.u_dut.u_egress_checker.failures + u_env_v8.u_dut.u_egress_checker.failures
         + u_env_small.u_dut.u_egress_checker.failures != 0) begin
-      $display("RESULT %s FAIL checker assertion, see the first error above", test_name);
+      $display("RESULT %s FAIL checker assertion, see the first error above", result_name);
       $fatal(1, "checker assertion");
     end else if (failed != '0) begin
       string reason;
       reason = failed[0] ? u_env_v16.failure : failed[1] ? u_env_v8.failure : u_env_small.failure;
-      $display("RESULT %s FAIL %s", test_name, reason);
+      $display("RESULT %s FAIL %s", result_name, reason);
       $fatal(1, "test failed");
     end else if (done == '1) begin
-      $display("RESULT %s PASS", test_name);
+      $display("RESULT %s PASS", result_name);
       $finish;
     end else if (cycle > watchdog_cycles) begin
-      $display("RESULT %s FAIL watchdog after %0d cycles", test_name, cycle);
+      $display("RESULT %s FAIL watchdog after %0d cycles", result_name, cycle);
       $fatal(1, "watchdog");
     end
   end

@@ -207,7 +207,7 @@ package mlw_egress_tb_pkg;
         s.gap_bound = SINK_GAP_BOUND;
       end
       "egress_read_order": begin
-        s.cycles = 40000;
+        s.cycles = 80000;
         s.sink_mode = SINK_MAC;
         s.bubble_percent = 0;
         s.min_bytes = 129;
