@@ -55,10 +55,14 @@ module mlw_egress
   localparam int unsigned PREFETCH_W = 2;
 
   // A late refill must win within its lead of LATE_MARGIN beats (4.1 cycles each at line rate).
-  // The lead covers one read of every other port, the read path, and the cycles in which the
-  // writer forces the refill's bank.
+  // The lead covers the read path and one read of every other port, each of which may be followed
+  // by a cycle in which the writer forces the refill's bank. It is capped at six beats, because a
+  // larger margin at 16 ports took the read slot from starts and broke the turnover bound.
   localparam int unsigned READ_PATH_CYCLES = 5;  // decision, read, data register, slot, beat
-  localparam int unsigned LATE_MARGIN = (NUM_PORTS + READ_PATH_CYCLES) / 4 + 1;
+  localparam int unsigned LATE_MARGIN_CAP = 6;
+  localparam int unsigned LATE_MARGIN_FULL = (2 * NUM_PORTS + READ_PATH_CYCLES) / 4 + 1;
+  localparam int unsigned LATE_MARGIN =
+      (LATE_MARGIN_FULL < LATE_MARGIN_CAP) ? LATE_MARGIN_FULL : LATE_MARGIN_CAP;
 
   // Start reads of a port that has waited DUE_WAIT cycles since its tlast join late refills at
   // the top of the read order, which keeps the gap inside the turnover bound of 43 cycles.

@@ -36,7 +36,7 @@ module mlw_egress_order_model
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
-  localparam int unsigned LATE_MARGIN = (NUM_PORTS + 5) / 4 + 1;  // beats
+  localparam int unsigned LATE_MARGIN = ((2 * NUM_PORTS + 5) / 4 + 1 < 6) ? (2 * NUM_PORTS + 5) / 4 + 1 : 6;  // beats
   localparam int unsigned DUE_WAIT = 12;
   localparam int unsigned START_CELLS = 2;
   localparam int unsigned PREFETCH_CELLS = 2;
@@ -106,6 +106,10 @@ module mlw_egress_order_model
   longint top_wait_max = 0;  // decisions from a top-level read's first decision to its read
   longint top_passed_max = 0;
   longint top_blocked_max = 0;  // decisions in that wait that the forced bank kept it out of
+  longint late_top_wait_max = 0;  // the same for late refills alone
+  longint worst_decisions = 0;  // many late refills and due starts waiting, one held by the bank
+  localparam int unsigned WORST_LATE = (NUM_PORTS + 3) / 4;
+  localparam int unsigned WORST_DUE = (NUM_PORTS + 3) / 4;
   longint top_since[NUM_PORTS];
   int unsigned top_passed[NUM_PORTS];
   int unsigned top_blocked[NUM_PORTS];
@@ -302,6 +306,10 @@ module mlw_egress_order_model
           if (now - top_since[read_port] > top_wait_max) begin
             top_wait_max = now - top_since[read_port];
           end
+          if (candidate_level[read_port] == LEVEL_LATE
+              && now - top_since[read_port] > late_top_wait_max) begin
+            late_top_wait_max = now - top_since[read_port];
+          end
           if (top_passed[read_port] > top_passed_max) begin
             top_passed_max = top_passed[read_port];
           end
@@ -411,6 +419,27 @@ module mlw_egress_order_model
           end
           if (candidate[p] && level_rank(candidate_level[p]) < level_rank(expected_level)) begin
             expected_level = candidate_level[p];
+          end
+        end
+
+        begin
+          int unsigned late_waiting;
+          int unsigned due_waiting;
+          bit late_held;
+          late_waiting = 0;
+          due_waiting = 0;
+          late_held = 1'b0;
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            if (top[p] && candidate_level[p] == LEVEL_LATE) begin
+              late_waiting++;
+              late_held |= !candidate[p];
+            end
+            if (top[p] && candidate_level[p] == LEVEL_DUE) begin
+              due_waiting++;
+            end
+          end
+          if (late_waiting >= WORST_LATE && due_waiting >= WORST_DUE && late_held) begin
+            worst_decisions++;
           end
         end
 
