@@ -8,6 +8,7 @@ module mlw_egress_buffer_model
     input logic clk,
     input logic rst_n,
     input int   avoid_percent,
+    input int   forced_bank,  // when not negative, forced after every read of that bank
 
     // CELL READ
     input logic read_valid,
@@ -73,8 +74,10 @@ module mlw_egress_buffer_model
     clear_cells();
   end
 
-  // Store a frame in random cells of random banks and return its frame id, or -1 when full.
-  function automatic int allocate_frame(int unsigned bytes, int unsigned uid, int copies);
+  // Store a frame in random cells of random banks and return its frame id, or -1 when full. The
+  // banks can be narrowed to a set, as long as it has free cells.
+  function automatic int allocate_frame(int unsigned bytes, int unsigned uid, int copies,
+                                        logic [NUM_BANKS-1:0] banks = '1);
     int cells;
     int first;
     int previous;
@@ -89,6 +92,12 @@ module mlw_egress_buffer_model
       int unsigned pick;
       int unsigned cell_number;
       bank = $urandom_range(NUM_BANKS - 1);
+      for (int unsigned tries = 0; tries < NUM_BANKS; tries++) begin
+        if (banks[bank] && bank_free[bank].size() != 0) begin
+          break;
+        end
+        bank = (bank + 1) % NUM_BANKS;
+      end
       while (bank_free[bank].size() == 0) begin
         bank = (bank + 1) % NUM_BANKS;
       end
@@ -201,8 +210,15 @@ module mlw_egress_buffer_model
       end
       avoid_valid_previous = avoid_valid;
       avoid_bank_previous  = avoid_bank;
-      avoid_valid <= ($urandom_range(99) < avoid_percent);
-      avoid_bank  <= bank_id_t'($urandom);
+      // A forced bank follows the writer's rule with every ready free cell in that bank: each
+      // read of the bank takes it away from the reader in the next cycle.
+      if (forced_bank >= 0) begin
+        avoid_valid <= read_valid && (cell_bank(read_cell) == bank_id_t'(forced_bank));
+        avoid_bank  <= bank_id_t'(forced_bank);
+      end else begin
+        avoid_valid <= ($urandom_range(99) < avoid_percent);
+        avoid_bank  <= bank_id_t'($urandom);
+      end
     end
   end
 

@@ -19,6 +19,9 @@ module mlw_egress_env
   localparam int unsigned DRR_MIN_EVENTS = 20;  // exact fits and refills the rule test must see
   localparam int unsigned ORDER_MIN_EVENTS = 20;
   localparam int unsigned LATE_MARGIN_WINDOW = 80;  // cycles of cancelled dequeues, at least
+  localparam int unsigned WORST_BANK = 0;
+  localparam int unsigned WORST_FORCE_DELAY = 16;  // cycles from a release to the forced bank
+  localparam int unsigned WORST_FORCED_CYCLES = 80;
 
   // DUT SIGNALS
   logic rst_n;
@@ -67,6 +70,7 @@ module mlw_egress_env
   int bubble_percent;
   int cancel_percent;
   int avoid_percent;
+  int forced_bank = -1;
   bit generating = 1'b0;
   bit draining = 1'b0;
   longint cycle = 0;
@@ -247,6 +251,7 @@ module mlw_egress_env
       .clk          (clk),
       .rst_n        (rst_n),
       .avoid_percent(avoid_percent),
+      .forced_bank  (forced_bank),
       .read_valid   (egress_buffer_read_valid),
       .read_cell    (egress_buffer_read_cell),
       .data         (buffer_egress_data),
@@ -296,8 +301,10 @@ module mlw_egress_env
   // CHOICE SNOOP
   // The dequeue grant is combinational inside the DUT, so it is captured at the falling edge,
   // where it has settled, and the queue model acts on it at the next rising edge.
+  // In the worst-window test only the odd ports' dequeues are cancelled.
   always @(negedge clk) begin
-    choice_valid = u_dut.dequeue_grant_valid;
+    choice_valid = u_dut.dequeue_grant_valid
+        && (!scenario.worst_window || queue_port(u_dut.dequeue_queue_next) % 2 == 1);
     choice_queue = u_dut.dequeue_queue_next;
   end
 
@@ -412,6 +419,9 @@ module mlw_egress_env
         if (scenario.late_margin && queue_port(q) == 0) begin
           target = (queue_class(q) == PROTECTED_CLASS) ? 2 : 0;
         end
+        if (scenario.worst_window && queue_port(q) % 2 == 0) begin
+          target = (queue_class(q) == 0) ? 2 : 0;
+        end
         if (queued(q) < target) begin
           first_queue = q;
           found = 1'b1;
@@ -444,11 +454,20 @@ module mlw_egress_env
     if (scenario.late_margin) begin
       bytes = (queue_port(first_queue) == 0) ? scenario.max_bytes :
           $urandom_range(scenario.min_bytes + 63, scenario.min_bytes);
+    end else if (scenario.worst_window && queue_port(first_queue) % 2 == 0) begin
+      bytes = $urandom_range(MAX_FRAME_BYTES, MAX_FRAME_BYTES / 2);
     end else begin
       bytes = scenario.class_sizes ? class_bytes(class_index) : draw_bytes();
     end
-    uid   = next_uid;
-    frame = u_buffer.allocate_frame(bytes, uid, destinations.size());
+    uid = next_uid;
+    if (scenario.worst_window) begin
+      // Long frames on the even ports sit in the forced bank, the odd ports' frames elsewhere
+      frame = u_buffer.allocate_frame(
+          bytes, uid, destinations.size(), (queue_port(first_queue) % 2 == 0) ?
+          NUM_BANKS'(1) << WORST_BANK : ~(NUM_BANKS'(1) << WORST_BANK));
+    end else begin
+      frame = u_buffer.allocate_frame(bytes, uid, destinations.size());
+    end
     if (frame < 0) begin
       return;
     end
@@ -1064,6 +1083,18 @@ module mlw_egress_env
         "env %0dx%0d %s: a top-level read waited at most %0d decisions, passed at most %0d times and kept out by the forced bank at most %0d times; late refills and due starts met %0d times",
         NUM_PORTS, NUM_CLASSES, test_name, u_order.top_wait_max, u_order.top_passed_max,
         u_order.top_blocked_max, u_order.top_mixed);
+    if (scenario.worst_window) begin
+      $display(
+          "env %0dx%0d %s: %0d decisions with at least %0d late refills and %0d due starts waiting at the top and a late refill kept out by the forced bank; a late refill waited at most %0d decisions at the top",
+          NUM_PORTS, NUM_CLASSES, test_name, u_order.worst_decisions, (NUM_PORTS + 3) / 4,
+          (NUM_PORTS + 3) / 4, u_order.late_top_wait_max);
+      // Only at 16 ports does the margin leave little room for forced decisions. The smaller
+      // builds cover the worst case on paper, and their windows come up only a few times.
+      if (NUM_PORTS >= 16 && u_order.worst_decisions < ORDER_MIN_EVENTS) begin
+        fail($sformatf("the worst window came up in only %0d decisions", u_order.worst_decisions));
+      end
+      return;
+    end
     if (scenario.late_margin) begin
       return;
     end
@@ -1183,6 +1214,25 @@ module mlw_egress_env
           window_next = cycle + $urandom_range(250, 150);
         end
       end
+      // WORST WINDOW
+      // From each release the odd ports' dequeues are cancelled for a time that steps over
+      // the rounds, so their starts reach the top level at every phase of the even ports'
+      // refills. Once the even ports have read their starts, every read of their bank forces
+      // that bank in the next cycle.
+      if (scenario.worst_window && turnover_cycle >= 0) begin
+        if (cycle == turnover_cycle + 1) begin
+          cancel_percent = 100;
+        end
+        if (cycle == turnover_cycle + 1 + WORST_FORCE_DELAY) begin
+          forced_bank = int'(WORST_BANK);
+        end
+        if (cycle == turnover_cycle + 1 + 4 + (turnover_rounds * 7) % 29) begin
+          cancel_percent = 0;
+        end
+        if (cycle == turnover_cycle + 1 + WORST_FORCED_CYCLES) begin
+          forced_bank = -1;
+        end
+      end
       foreach (reset_at[r]) begin
         if (reset_at[r] == c) begin
           rst_n = 1'b0;
@@ -1202,6 +1252,7 @@ module mlw_egress_env
     pushout_percent = 0;
     cancel_percent = 0;
     avoid_percent = 0;
+    forced_bank = -1;
     quiet = 0;
     while (!failed && quiet < 20) begin
       @(negedge clk);

@@ -36,9 +36,10 @@ package mlw_egress_tb_pkg;
     bit         check_drr;
     bit         turnover;             // every port held at tlast, then all released together
     bit         turnover_protected;   // short protected frames for half the ports after a release
-    bit         check_order;          // every read-slot grant against the six-level order
+    bit         check_order;          // every read-slot grant against the read order
     bit         class_sizes;          // long frames in even classes, short ones in odd classes
     bit         late_margin;          // long protected frames on port 0 against mass overdue starts
+    bit         worst_window;         // refills in a forced bank against piled-up starts
   } scenario_t;
 
   // One frame copy waiting for its append
@@ -111,6 +112,7 @@ package mlw_egress_tb_pkg;
     s.check_order = 1'b0;
     s.class_sizes = 1'b0;
     s.late_margin = 1'b0;
+    s.worst_window = 1'b0;
     case (name)
       "egress_smoke": begin
         s.cycles = 4000;
@@ -241,6 +243,20 @@ package mlw_egress_tb_pkg;
         s.backlog = 4;
         s.late_margin = 1'b1;
         s.check_order = 1'b1;
+      end
+      "egress_worst_window": begin
+        s.cycles = 120000;
+        s.sink_mode = SINK_MAC;
+        s.bubble_percent = 0;
+        s.min_bytes = 129;
+        s.max_bytes = 512;
+        s.backlog = 6;
+        s.turnover = 1'b1;
+        s.check_protected = 1'b1;
+        s.check_gap = 1'b1;
+        s.gap_bound = SINK_GAP_BOUND;
+        s.check_order = 1'b1;
+        s.worst_window = 1'b1;
       end
       "egress_pause": begin
         s.cycles = 30000;
