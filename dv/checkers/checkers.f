@@ -14,3 +14,4 @@ dv/checkers/mlw_replicator_checker.sv
 dv/checkers/mlw_tm_checker.sv
 dv/checkers/mlw_tm_ownership_checker.sv
 dv/checkers/mlw_tm_cover.sv
+dv/checkers/mlw_egress_stream_checker.sv

@@ -49,6 +49,8 @@ module mlw_egress_checker
     // INTERNAL
     input logic [NUM_PORTS-1:0] dequeue_grant,
     input logic [NUM_PORTS-1:0] read_grant,
+    input logic [NUM_PORTS-1:0] read_request,
+    input logic [NUM_PORTS-1:0] top_ready,
     input logic [PORT_INDEX_W-1:0] read_port,
     input logic return_valid,
     input logic [PORT_INDEX_W-1:0] return_port,
@@ -254,6 +256,41 @@ module mlw_egress_checker
     $error("read of a cell in the avoided bank");
   end
 
+  // LATE REFILL BOUND
+  // A read waiting at the top level is passed at most once by every other port, and once more for
+  // each decision in which the forced bank holds it back.
+  int unsigned top_passed[NUM_PORTS];
+  int unsigned top_blocked[NUM_PORTS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        top_passed[p]  <= 0;
+        top_blocked[p] <= 0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (!top_ready[p] || read_grant[p]) begin
+          top_passed[p]  <= 0;
+          top_blocked[p] <= 0;
+        end else begin
+          top_passed[p]  <= top_passed[p] + ((read_grant != '0) ? 1 : 0);
+          top_blocked[p] <= top_blocked[p] + (read_request[p] ? 0 : 1);
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_top
+    assert property (@(posedge clk) disable iff (!rst_n)
+      top_passed[p] <= NUM_PORTS - 1 + top_blocked[p])
+    else begin
+      failures++;
+      $error("port %0d passed %0d times at the top level with %0d forced-bank decisions", p,
+             top_passed[p], top_blocked[p]);
+    end
+  end
+
   // RELEASES
   assert property (@(posedge clk) disable iff (!rst_n)
     egress_queue_release_valid == read_last_expected)
@@ -386,6 +423,8 @@ bind mlw_egress mlw_egress_checker #(
     .egress_csr_frame           (egress_csr_frame),
     .dequeue_grant              (dequeue_grant),
     .read_grant                 (read_grant),
+    .read_request               (read_request),
+    .top_ready                  (top_ready),
     .read_port                  (read_port),
     .return_valid               (data_valid),
     .return_port                (data_port),
