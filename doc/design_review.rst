@@ -350,10 +350,13 @@ deep sink.
        their refills and second starts put 8 to 16 reads ahead of the last port, whose first beat
        comes 44 to 51 cycles after tlast against the 43-cycle bound.
      - requirement missed (line rate at the turnover)
-     - Start reads are ordered by the port's wait since tlast: from 12 cycles ahead of fresh
-       protected starts, and from 24 cycles ahead of late refills. The last port now starts 37
-       cycles after tlast. Late refills no longer have a proven margin, see the known issues.
-     - egress_turnover_protected, v16_turnover_late_protected, v16_turnover_protected
+     - The starts of a port that has waited 12 cycles join late refills at the top of the read
+       order, which is served oldest first, and a port whose first start is read queues again
+       behind every read already waiting. The last port starts within 37 to 40 cycles of tlast,
+       and a late refill is read within NUM_PORTS - 1 decisions plus the forced-bank decisions
+       that no older read of another bank takes (egress notes, The late refill bound).
+     - egress_turnover_protected, egress_read_order, egress_worst_window,
+       v16_turnover_late_protected, v16_turnover_protected
    * - 31
      - A 65-byte frame ends with a one-byte beat, so the eight-beat sink holds 77 bytes of work at
        tlast, 39.4 cycles. A gap of 40 to 43 cycles passes the bound, although the MAC runs idle.

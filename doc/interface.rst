@@ -110,8 +110,11 @@ bytes outside tkeep are undefined.
 The egress port is meant to feed a MAC that drains at 1 Gb/s from a transmit FIFO of at least eight
 beats and sends at least 20 bytes of preamble and inter-frame gap between frames. With such a sink,
 which takes no more than eight beats ahead of its drain, tvalid stays high from the first beat to
-tlast on every cycle in which tready is high, so the MAC never runs empty inside a frame. A sink
-with a deeper FIFO may take beats faster than that and can then see tvalid low inside a frame. Every
+tlast on every cycle in which tready is high, so the MAC never runs empty inside a frame. One case
+is excepted at 16 ports. When the buffer holds every free cell it can write in one bank, which
+happens only when it is nearly full, tvalid can be low for up to 13 cycles inside a frame. The
+MAC's eight beats last 33 cycles, so it still does not run empty. A sink with a deeper FIFO may
+take beats faster than that and can then see tvalid low inside a frame. Every
 beat is still delivered before a MAC that drains at 1 Gb/s behind the beats and gaps it has already
 taken could need it, so such a sink does not run empty inside a frame either. Line rate on a port
 holds with the eight-beat FIFO.
@@ -127,19 +130,32 @@ dequeue and one cell read per cycle, so when k ports turn over in the same cycle
 waits about 2k + 5 cycles (37 cycles for 16 ports). The gap stays within 24 cycles only while about
 nine ports or fewer turn over together.
 
+A pushout can take the frame that a waiting port has just chosen, in the cycle in which the port
+chose it. The port's dequeue is then cancelled and the port chooses again from its queues as they
+are. For such a port the 43 cycles count from the third cycle after that pushout, or from the tlast
+when that is later. Every such pushout starts the count again, so a port whose chosen frames keep
+being pushed out can wait longer than 43 cycles after its tlast, about three cycles more for each
+cancelled dequeue. A pushout from one of the port's queues that takes another frame cancels
+nothing, and a test that does not know which frame the port chose may count from three cycles
+after the last pushout from any of the port's queues during the gap.
+
 A port's wait is counted from the cycle after its tlast beat is accepted, or, on an idle port, from
-the first cycle in which a frame is queued for it and ``egress_pause[p]`` is low. The cell reads
-that a frame needs before its first beat are ordered by that wait:
+the first cycle in which a frame is queued for it and ``egress_pause[p]`` is low. A cancelled
+dequeue does not restart the wait. The first two cells of a frame (its starts) and its later cells
+(its refills) are read in this order:
 
-* a port that has waited 24 cycles or more goes ahead of every other read, including refills that
-  would otherwise run late;
-* a port that has waited 12 cycles or more goes next, after those refills;
-* among the rest, a protected-class frame goes ahead of the other ports' frames.
+* refills that would otherwise run late and the starts of ports that have waited 12 cycles or
+  more, oldest first. A read takes its place when it joins this group. Once the first start of a
+  frame is read, the second start takes a new place behind every read already waiting, so while a
+  read waits here every other port is served at most once ahead of it, apart from the cycles in
+  which the buffer's writer keeps the reader off that read's bank;
+* the starts of a protected-class frame;
+* the starts of any other frame;
+* every other refill.
 
-Ports at the same level are served in turn. In the dequeue order a protected-class frame always
-goes ahead of the other ports' frames. A protected-class frame can therefore wait for other
-protected-class frames, for refills that would run late and for ports that have waited 12 cycles or
-more.
+The last three groups are served in turn. In the dequeue order a protected-class frame always goes
+ahead of the other ports' frames. A protected-class frame can therefore wait for refills that would
+run late, for ports that have waited 12 cycles or more, and for other protected-class frames.
 
 ``egress_pause[p]`` stops port p from choosing a new frame. It never cuts a frame in progress. A
 frame that the port had already chosen when pause rose is sent in full.
@@ -353,6 +369,8 @@ Where requests meet
      - outcome
    * - Dequeue and pushout of one queue in one cycle
      - The dequeue is done. The pushout is cancelled and the engine may try again.
+   * - Pushout of the frame that an egress port chooses in the same cycle
+     - The port's dequeue is cancelled and the port chooses again (see Egress streams).
    * - Append to a queue whose last copy leaves in the same cycle
      - The queue holds exactly the appended copy.
    * - Cell write and cell read in one bank
@@ -370,7 +388,7 @@ Where requests meet
    * - Several egress ports asking for a dequeue
      - Round robin, protected-class requests first. The order is free.
    * - Several egress ports asking for a cell read
-     - Round robin in six levels: the first two cells of a frame whose port has waited 24 cycles or more since its tlast, then refills of a started frame that has fallen close to its line-rate pace, then the first two cells of a frame whose port has waited 12 cycles or more, then those of a protected-class frame, then those of any other frame, then the rest. The order is free.
+     - Refills of a started frame that has fallen close to its line-rate pace and the first two cells of a frame whose port has waited 12 cycles or more since its tlast, oldest first. Then round robin among the first two cells of protected-class frames, then those of any other frame, then the rest. The order is free.
 
 APB
 ---

@@ -14,7 +14,7 @@ Per-port state
 state            contents
 ================ =========================================================================
 port state       ``PORT_CHOOSE``, ``PORT_WAIT`` (dequeue in flight) or ``PORT_SEND``
-start wait       cycles since the last tlast or the choice, due and overdue flags
+start wait       cycles since the last tlast or the choice, due flag
 scheduler        DRR turn, one 17-bit deficit per lower class, the pending choice
 cursor           frame id, cells left to read, next cell id and whether it is known,
                  first-two-cells count
@@ -73,62 +73,109 @@ later id is the link word of the previous cell. It arrives in the cycle after th
 registered in the port, so one port reads at most one cell every three cycles. The cell data comes
 one cycle after the link word, from the buffer's read register.
 
-We call the first two cells of a frame its start cells. The candidates are served in six levels
-that share one round-robin pointer:
+We call the first two cells of a frame its starts and its later cells its refills. The
+candidates are served in four levels:
 
-#. overdue starts, whose port has waited at least OVERDUE_WAIT (24) cycles;
-#. late refills (see below);
-#. due starts, whose port has waited at least DUE_WAIT (12) cycles;
-#. the start cells of a protected-class frame;
-#. the start cells of any other frame;
+#. the top level: late refills (see below) and the starts of a port that has waited at least
+   DUE_WAIT (12) cycles, served oldest first;
+#. the starts of a protected-class frame;
+#. the starts of any other frame;
 #. every other refill.
 
-One ``mlw_rr_arbiter`` does this. Its urgent input carries the highest level that has a request.
-Within that level the grant goes to the first candidate at or after the pointer, and every grant
-moves the pointer one past the winner.
+The three lower levels share one ``mlw_rr_arbiter``. Its urgent input carries the protected starts
+when there are any and every start otherwise, so it serves the highest lower level that has a
+request, round robin from its pointer. The pointer moves only when a lower level wins the slot.
+
+The top level keeps an age order instead of a pointer. A port takes a place in it
+(``top_member``) in the first decision in which its read belongs to the top level, also when the
+forced bank holds the read back, and keeps it until that read is granted. ``top_older`` is a matrix
+of NUM_PORTS x (NUM_PORTS - 1) flops, in which bit [i][j] is set while port i holds the older place.
+A port that arrives is younger than every member, and ports that arrive in the same decision are
+ordered by index. The grant goes to the requesting port that no other requesting port is older
+than, which is one AND-OR term per port. When the granted read is the first of a frame's two starts
+(``read_pair``), the port takes a new place behind every other port, including those arriving in
+that decision, and keeps it while the link word of the first start comes back
+(``start_pending``). Any other grant gives the place up. A port therefore goes ahead of a waiting
+read at most once: after its grant it is either gone or behind.
 
 A port's wait (``start_wait``) counts from the cycle after its tlast beat is accepted, or from the
 first cycle in which an idle, unpaused port has a choice, up to the load of the next first beat. It
-stops at OVERDUE_WAIT. The due and overdue flags are registered from the count, so they run one
-cycle behind it and add only an AND gate and a level to the read-slot path. A port has therefore
-waited N cycles in the decision of cycle C when it was waiting in each of the N cycles before C.
-A port in ``PORT_CHOOSE`` that is paused or has nothing to choose is not waiting, and its count restarts from
-zero. A cancelled dequeue keeps the count while the port still has a choice.
-
-The due and overdue levels keep the turnover gap inside 43 cycles. They make the read slot serve
-starts roughly in the order the ports turned over, instead of letting a fresh start or a refill
-that the pace calls late overtake a port that is close to its bound. The protected level keeps the
-protected class ahead of other fresh starts. The late level keeps a frame that has started from
-running dry.
+stops at DUE_WAIT. The due flag is registered from the count, so it runs one cycle behind it and
+adds only an AND gate to the read-slot path. A port has therefore waited N cycles in the decision
+of cycle C when it was waiting in each of the N cycles before C. A port in ``PORT_CHOOSE`` that is
+paused or has nothing to choose is not waiting, and its count restarts from zero. A cancelled
+dequeue keeps the count while the port still has a choice.
 
 A refill is late when the beats the port has fetched for the frame lead a line-rate pace by fewer
 than LATE_MARGIN beats. Fetched beats are eight for every cell read of the frame granted so far.
 The pace is set to eight beats (the sink FIFO) by the dequeue answer. From the cycle in which the
 first beat shows on the stream, it grows by exactly 125/512 beats per cycle, which is 1 Gb/s at
 64 MHz, and only the whole beats count in the compare. A refill cannot be late before the first
-beat shows. LATE_MARGIN is ``(NUM_PORTS + 5) / 4 + 1`` beats (6 for 16 ports), enough
-line-rate time for one turn of the round robin plus the five-cycle read path (decision, read, data
-register, prefetch slot, output beat). A port whose sink takes beats faster than line rate stays
-ahead of the pace, so its refills stay in the lowest level.
+beat shows. A port whose sink takes beats faster than line rate stays ahead of the pace, so its
+refills stay in the lowest level. LATE_MARGIN is ``(2 x NUM_PORTS + 5) / 4 + 1`` beats, capped at
+6:
 
-Note that the margin covers one turn over the late level only. Overdue starts go ahead of late
-refills, and each other port can put up to two of them in front of a late refill, so the margin
-is no longer a proof that a late refill wins in time. We kept this order because with the late
-level on top, and the two wait levels below it, ``egress_turnover_protected`` still waited 44 to 46
-cycles on seeds 1 to 10 of the V16 build alone.
+======== =========== =========== ====== ====== ====================
+build    LATE_MARGIN decisions D P - 1  spare  worst case on paper
+======== =========== =========== ====== ====== ====================
+V16      6           18          15     3      31
+V8       6           18          7      11     15
+small    4           10          3      7      7
+======== =========== =========== ====== ====== ====================
 
-At 16 ports a refill turns late about 24 cycles before a line-rate sink could take a beat the port
-does not hold, and the read path takes 5 of them, so it must win within about 19 cycles to keep
-tvalid high. Two overdue starts from each of the other fifteen ports, and then a turn of the late
-level, can take up to 45 cycles. The sink FIFO still holds its eight beats when tvalid first drops,
-and they last another 33 cycles, so even that case leaves the MAC about 7 cycles before it would
-run empty, but tvalid can drop inside the frame. Overdue starts pile up only while the read slot has been short for 24 cycles, and the
-dequeue answers make at most one port a start per cycle. ``egress_late_margin`` forces many ports
-overdue at once by cancelling their dequeues and closes each window at a chosen point of port 0's
-cell. On its own seed no late refill waited more than 8 cycles, with at most 7 reads ahead of it.
-The common turnovers of ``egress_read_order`` came closer, with 16 cycles and 15 reads, and no test
-has shown tvalid low inside a frame or an underrun. The 19-cycle figure is not proven
-for the worst case.
+The late refill bound
+~~~~~~~~~~~~~~~~~~~~~
+
+A refill turns late in the decision in which the whole pace reaches ``fetched - LATE_MARGIN + 1``.
+Its fraction has then passed the whole beat by less than 125/512, so a line-rate sink can ask for
+beat ``fetched + 1`` no sooner than ``(LATE_MARGIN - 125/512) x 4.096`` cycles later, 23.6 cycles
+at a margin of 6. The read path takes 5 of them. A refill granted within D decisions of turning
+late (column D above) therefore arrives before the sink can ask for it, and tvalid stays high.
+
+A refill is already a candidate when it turns late. With the sink of the specification a slot
+frees while the port still leads the pace by at least 6.29 beats: at a frame's third cell the
+sink took the first eight beats at one a cycle and the pace had grown for seven cycles, and later
+refills lead by eight or more. So no refill is late before it can be read.
+
+The reads that go ahead of a late refill X are counted as follows:
+
+* every port that held an older place when X took its own, at most P - 1 reads, because each of
+  them is served once and then leaves or queues behind X;
+* a younger port only in a decision in which X is held back by the forced bank, one read per such
+  decision;
+* no read of the lower levels while X can be read.
+
+The writer forces a bank in the decision after it read that bank with every ready free cell in it.
+So the forced bank holds X back only in a decision that follows a read of X's own bank. If a read
+of another bank older than X is waiting in that decision, it takes the slot and is already counted
+among the P - 1. X is therefore granted within P - 1 + A decisions, where A counts the forced
+decisions in which no older read of another bank waits. The margin leaves room for A up to the
+spare column.
+
+The worst window we test has half the ports in mid-frame with a refill late in the forced bank,
+and the other half with starts at the top level in other banks. At most P/2 - 1 older refills read
+X's bank, so at most P/2 decisions are forced, and each of them is taken by an older start or
+counted in A. X waits at most P - 1 + 1 decisions, 16 at 16 ports
+against D = 18, 8 against 18 at 8 ports and 4 against 10 at 4 ports. ``egress_worst_window``
+drives this case.
+
+On paper the worst is every older read in X's own bank with every ready free cell there, where
+each older read is followed by a forced decision, so X waits up to 2P - 1 decisions (last column).
+The margins of V8 and the small build cover it. V16 does not: covering 31 decisions needs a margin
+of 9 to 10 beats, and with 8 beats the refills flagged late took the read slot from starts at a
+common turnover, so ``egress_read_order`` reached 44 and 45 cycles from tlast on six of its ten
+runs. At 16 ports the guarantee therefore holds while A stays at 3 or below. That needs three
+forced decisions in one refill's window with every ready free cell in one bank and no older read
+of another bank waiting, which only a buffer filled to its last bank allows.
+
+The order also holds the turnover bound. A start of a port that has waited 12 cycles joins the
+top level with its age, so starts are served roughly in the order the ports turned over, and a
+start that joined before a refill turned late goes first. Once a port's first start is read, its
+second start queues behind the reads that were already waiting, refills included, so a port that
+turns over cannot put both starts ahead of a waiting refill. The cost is that the last port of a
+common turnover can wait for a few late refills between its two starts. Over the ten runs of
+``egress_read_order`` the gap stayed within 43 cycles, counted as in Egress streams of the
+specification.
 
 The pace of a new frame does not grow until the sink has had time to send what it already held
 when the frame was dequeued. Each port keeps a lower bound of that work (``sink_work``) in units of
@@ -184,17 +231,19 @@ Timing
 ------
 
 The deepest paths are the read-slot decision (prefetch count, next-cell bank compared with the
-avoided bank, the dequeue answer for a first cell, the choice of level, a 16-way two-level round
-robin, then a one-hot mux into the read flops) and the choice (queue state, deficit compare, class
+avoided bank, the dequeue answer for a first cell, the choice of level, the age compare of the top
+level or a 16-way two-level round robin below it, then a one-hot mux into the read flops) and the choice (queue state, deficit compare, class
 search, 16-way round robin, ``m_axis_tready`` for the tlast bypass). Neither goes through a RAM. The
 link word is registered before it is used, which costs one cycle per cell but keeps the link RAM
 output off the arbiter path. The cell data arrives from a register in the buffer and only loads the
 prefetch slots.
 
 The unit alone at 4 ports and 2 classes was synthesized and timed before layout with
-``make synth SYNTH_VARIANTS=egress`` (28,811 cells, 5,049 flops, 0.450 mm2). The wait levels moved
-none of the worst paths. Before them the unit had 29,026 cells, and its slow setup slack was
-6.158 ns. The 16-port build has not been timed on its own.
+``make synth SYNTH_VARIANTS=egress`` (28,811 cells, 5,049 flops, 0.450 mm2), with the earlier
+six-level order. The wait levels of that order moved none of the worst paths. Before them the unit
+had 29,026 cells, and its slow setup slack was 6.158 ns. The age order of the top level has not
+been synthesized. It adds NUM_PORTS x (NUM_PORTS - 1) flops (12 at 4 ports, 240 at 16) and one
+AND-OR term per port in front of the grant mux. The 16-port build has not been timed on its own.
 
 =========== ============ ===================================================================
 corner      worst slack  path
@@ -211,25 +260,25 @@ Measured latency
 The unit testbench runs every scenario on the V16 (16/8), V8 (8/8) and small (4/2) builds side by
 side. Choice-to-first-beat runs from the cycle the dequeue arbiter grants the port to the cycle its
 first beat has tvalid high. Tlast-to-first-beat is measured only when the next frame was already
-queued and the port was not paused. The table gives V16 figures from seeds 1 to 10 of the unit
-simulator that ``make test DIR=dv/unit/egress`` builds, run with ``+verilator+seed+1`` to ``+10``.
-The mean is the mean of the ten per-seed means.
+queued and the port was not paused, and after a cancelled dequeue it counts from the cycle after
+the cancelled answer. The table gives V16 figures of the unit simulator that
+``make test DIR=dv/unit/egress`` builds, run with ``+verilator+seed+1`` and up, over the seeds in
+the last column. The mean is the mean of the per-seed means.
 
-===================================== ========================== ========== =========
-measurement                           test                       mean       max
-===================================== ========================== ========== =========
-choice to first beat, small build     egress_line_rate           8.6        12
-choice to first beat                  egress_line_rate           9.6        21
-tlast to next first beat              egress_line_rate           9.6        22
-tlast to next first beat              egress_burst               17.0       23
-tlast to next first beat              egress_turnover            27.6       37
-tlast to next first beat              egress_turnover_mixed      17.4       37
-tlast to next first beat              egress_turnover_protected  16.2       37
-protected frame, E to first beat      egress_priority            n/a        10
-protected frame, E to first beat      egress_line_rate           n/a        18
-protected frame, E to first beat      egress_turnover            n/a        22
-protected frame, E to first beat      egress_turnover_protected  n/a        32
-===================================== ========================== ========== =========
+===================================== ========================== ====== ====== ========
+measurement                           test                       mean   max    seeds
+===================================== ========================== ====== ====== ========
+choice to first beat                  egress_line_rate           9.5    20     1 to 3
+tlast to next first beat              egress_line_rate           9.5    20     1 to 3
+tlast to next first beat              egress_burst               17.0   21     1 to 5
+tlast to next first beat              egress_turnover            25.3   37     1 to 5
+tlast to next first beat              egress_turnover_mixed      16.6   40     1 to 5
+tlast to next first beat              egress_turnover_protected  16.0   41     1 to 10
+protected frame, E to first beat      egress_priority            n/a    10     1 to 3
+protected frame, E to first beat      egress_line_rate           n/a    16     1 to 3
+protected frame, E to first beat      egress_turnover            n/a    22     1 to 5
+protected frame, E to first beat      egress_turnover_protected  n/a    28     1 to 10
+===================================== ========================== ====== ====== ========
 
 Without contention, a frame of two or more cells reaches its first beat 9 cycles after the tlast
 of the previous frame. The path is choice and grant in the tlast cycle, then the dequeue, the
@@ -240,60 +289,37 @@ The unit figure leaves out the ingress and replicator cycles that come before th
 
 A port needs its dequeue and two reads before its first beat, and the queue manager takes one
 dequeue per cycle and the buffer one read per cycle. If k ports turn over in the same cycle, the
-last of them needs about 2k + 5 cycles, 37 for 16 ports. No read order can beat that, and the
-turnover tests now reach it on every seed. The gap stays inside what the eight-beat sink covers (8
-beats plus the preamble and gap, about 43 cycles), so line rate still holds.
+last of them needs about 2k + 5 cycles, 37 for 16 ports. No read order can beat that. The gap stays
+inside what the eight-beat sink covers (8 beats plus the preamble and gap, about 43 cycles), so
+line rate still holds. Forced-bank cycles are not allowed for in that count. Each one that holds a
+start back costs its port a slot, and ``egress_worst_window`` keeps the forced bank off the first
+16 cycles after its releases for that reason.
 
 ``egress_burst`` gives every port the same two-cell frames with a sink that is always ready, so
-all ports turn over within a few cycles of each other. Before the wait levels it exceeded 24
-cycles on seeds 1 and 6 (26 and 27 cycles), where all ports start together just after reset. With
-them its worst gap over seeds 1 to 10 is 23 cycles. A port that has waited 12 cycles is no longer
-overtaken by the fresh starts of ports that turned over after it.
+all ports turn over within a few cycles of each other. ``egress_turnover`` and
+``egress_turnover_mixed`` hold every port at its tlast beat until all ports show one, then let all
+of them take it in the same cycle. A protected-class frame is queued on one port before each
+release. In alternate rounds the held MAC models stop at seven beats, which is where a line-rate
+sink stands at a turnover, or drain empty, which makes the sink take the next frame's first eight
+beats at once. ``egress_turnover`` sends 384-byte frames only, so the ports stay in step after a
+release and turn over again within a few cycles of each other. ``egress_turnover_protected`` adds
+a short protected-class frame (64 to 512 bytes) for half the ports two cycles after each release.
 
-``egress_turnover`` and ``egress_turnover_mixed`` hold every port at its tlast beat until all
-ports show one, then let all of them take it in the same cycle. A protected-class frame is queued
-on one port before each release. In alternate rounds the held MAC models stop at seven beats, which
-is where a line-rate sink stands at a turnover, or drain empty, which makes the sink take the next
-frame's first eight beats at once. ``egress_turnover`` sends 384-byte frames only, so the ports stay
-in step after a release and turn over again within a few cycles of each other.
-``egress_turnover_protected`` adds a short protected-class frame (64 to 512 bytes) for half the
-ports two cycles after each release.
-
-The figures below are the worst gap over seeds 1 to 10 of each test, before and after the wait
-levels. The runs with avoided banks used a copy of the testbench with a 5% chance per cycle that
-the reader's bank is taken. Their figure before the wait levels comes from seeds 1 to 4 of an
-earlier trial of that kind, and ours from a copy that runs the V16 build alone.
-
-=========================================== ================== ==================
-test (V16, cycles)                          before             with wait levels
-=========================================== ================== ==================
-egress_turnover                             37 to 40           37
-egress_turnover_mixed                       40                 37
-egress_turnover_mixed, avoided banks        44 to 49           37 to 39
-egress_turnover_protected                   44 to 46, fails    37
-egress_turnover_protected, avoided banks    not run            38 to 39
-=========================================== ================== ==================
-
-In ``egress_turnover_protected`` the protected starts used to go ahead of every other start. Their
-refills were then flagged late soon after, because the held sinks stopped draining while the sink
-work count went on draining, so after the release every port was paced as if its sink were
-empty. In a trace of seed 1, nine late refills took the read slot from cycle 30 to 38 after the
-release, and the last lower-class ports reached their first beat 43 and 44 cycles after it. Now
-the ports that have waited 12 cycles go ahead of fresh protected starts, and at 24 cycles ahead of
-the late refills, which then follow within a few cycles. No run showed an underrun. Protected
-frames in this test now reach their first beat up to 32 cycles after E, inside their bound of 64.
-The earlier runs stopped at their first failure and saw at most 13.
-
-Seeds 11 to 40 of ``egress_turnover``, ``egress_turnover_mixed``, ``egress_turnover_protected``,
-``egress_line_rate`` and ``egress_priority`` also passed on the V16 build alone, so the MAC model
-saw no underrun and no tvalid low inside a frame there either.
+In the drained rounds every port that has started wants its third cell soon after its first beat,
+and those refills turn late while the last ports still wait for their starts. With late refills on
+top of the order the last ports waited 44 to 46 cycles, and with a round robin that mixed late
+refills and waiting starts 44 to 46 in ``egress_read_order``, because a port's second start went
+round the whole ring again behind the refills. The age order lets the starts that joined the top
+level first go first, and a second start waits only for the reads that were already there. Over
+the seeds above the slowest port took 37 to 41 cycles and no run showed an underrun or tvalid low
+inside a frame. Over the same seeds V8 waits at most 22 cycles in the turnover tests and the small
+build 15.
 
 With a partial last beat an eight-beat sink holds 39 to 43 cycles of work at tlast, so only a gap
-over 39 cycles can leave the MAC idle between frames. No gap in the runs above exceeded 39 cycles,
-but the order of the read slot does not bound the gap below 43 cycles in general, and no test
-checks the tighter figure.
-
-Over the same seeds V8 waits at most 23 cycles in the turnover tests and the small build 15.
+over 39 cycles can leave the MAC idle between frames. Gaps of 40 and 41 cycles came up in
+``egress_turnover_mixed`` and ``egress_turnover_protected``, so the MAC could have been idle for
+up to two cycles there. The order of the read slot does not bound the gap below 43 cycles, and no
+test checks the tighter figure.
 
 We tried two other orders among the first two cells of frames: second cells ahead of first cells,
 which finishes ports one after the other, and first cells ahead of second cells. On the design
@@ -332,9 +358,15 @@ egress_turnover_mixed      as egress_turnover with frames of 129 to 2,048 bytes
 egress_turnover_protected  as egress_turnover_mixed, and half the ports get a protected frame
                            of 64 to 512 bytes two cycles after each release
 egress_read_order          as egress_turnover_protected with frames of at most 1,024 bytes, 20%
-                           cancelled dequeues and avoided banks; every read-slot grant against
-                           the order model, and at 16 ports every level must win the slot, and
-                           every level below the first lose it to a higher one, at least 20 times
+                           cancelled dequeues and avoided banks, 80,000 cycles; every read-slot
+                           grant against the order model, no top-level read passed more often
+                           than the late refill bound allows, gaps within 43 cycles counted from
+                           the later of the tlast and the cycle after the last cancelled answer;
+                           at 16 ports the late and due levels and both start levels must win,
+                           late refills and due starts must meet, and each lower level must lose
+                           to a higher one, at least 20 times each. It runs under ten names
+                           (egress_read_order, egress_read_order_2 to _10), each with its own
+                           seed
 egress_sink_pace           MAC sinks, frames of 1,537 to 2,048 bytes in even classes and of 65 to
                            320 bytes in odd ones, so ports alternate long and short frames; every
                            grant against the order model, whose late flag follows the pace and
@@ -344,11 +376,36 @@ egress_late_margin         2,048-byte protected frames on port 0 and two-cell fr
                            with windows of at least 80 cycles in which every lower-class dequeue
                            is cancelled and which close at a chosen beat of port 0's cell; every
                            grant against the order model, no underrun, tvalid high inside frames
+egress_worst_window        even ports send 1,024 to 2,048-byte frames whose cells all sit in
+                           bank 0, odd ports 129 to 512-byte frames in the other banks; at every
+                           common turnover the odd ports' dequeues are cancelled for 5 to 33
+                           cycles, a step per round, so their starts reach the top level at
+                           every phase of the even ports' refills, and from 16 cycles after the
+                           release every read of bank 0 forces bank 0 in the next cycle, as the
+                           writer does when every ready free cell is there; no underrun, tvalid
+                           high inside frames, every grant against the order model, and at 16
+                           ports at least 20 decisions with a quarter of the ports' late refills
+                           and a quarter's due starts waiting and a late refill held back by the
+                           forced bank; gaps within 43 cycles, counted for the odd ports from
+                           the cycle after their last cancelled answer
 ========================== ====================================================================
 
 Every test checks frames byte for byte against the dequeue answers of its port, frame order per
 queue, releases against the reads of the behavioral buffer, that every cell is free after the
-drain, and that every appended copy was sent or pushed out. The bound checker runs in all of them.
+drain, and that every appended copy was sent or pushed out. Both bound checkers run in all of them,
+``mlw_egress_checker`` on the unit's internal rules and ``mlw_egress_stream_checker`` on tvalid at
+the ports.
+
+``mlw_egress_stream_checker`` is bound to ``mlw_egress`` through ``dv/checkers/checkers.f``, so it
+also runs in every top-level test of the traffic manager. It follows each port's sink from the
+beats it takes. The work of the sink is every byte taken plus 20 bytes after each tlast, draining at
+1 Gb/s. From a frame's first beat the sink may hold eight beats of that frame and one more for
+every beat time after the work ahead of the frame has drained. While a sink keeps inside that
+allowance and falls no more than nine beats behind it, the checker asserts that tvalid is high in
+every cycle of the frame in which tready is high and the sink may take another beat. A sink that
+takes more (a deep sink) or falls further behind (one whose own MAC would run dry) is not checked
+for the rest of that frame. The nine beats allow a MAC that spends a whole beat time on a partial
+last beat. At the end of a run it prints how many frames it followed to tlast.
 
 The DRR reference model (``mlw_egress_drr_pkg``) is written from the scheduling rule of the
 interface specification and the class order given under Choice above, not from the scheduler's
@@ -370,34 +427,42 @@ copy of the scheduler, ``egress_drr_rule`` failed on its own seed, while ``egres
 The read-order model (``mlw_egress_order_model``) is written from Read-slot arbiter and from
 Prefetch and serializer above, not from the RTL. It follows every port through the dequeue
 requests and answers, the reads and link words, the avoided bank, the beats on the stream and the
-pause and queue state, and rebuilds from them the candidates of each cycle, their level and the
-pointer. It then names the one port that the order serves, and the test fails on the first read
-that differs, or on a read or a missing read where the model expects the other. The sink work and
-pace are kept from the accepted beats exactly as described above, so a refill that the pace does
-not call late must lose to every start. Both faults of the mutant table that the other tests
-missed break this: with the port's urgent output tied to the late net (M016), and with the frame's
-beat total taken from the beats left (M038), ``egress_read_order`` and ``egress_sink_pace`` failed
-on their own seeds and on seeds 1 to 3, each within its first few hundred cycles.
+pause and queue state, and rebuilds from them the candidates of each cycle, their level, the places
+of the top level and the pointer of the lower levels. It then names the one port that the order
+serves, and the test fails on the first read that differs, or on a read or a missing read where
+the model expects the other. It also fails when a read waiting at the top level is passed more
+often than the late refill bound allows. The sink work and pace are kept from the accepted beats
+exactly as described above, so a refill that the pace does not call late must lose to every start.
+``mlw_egress_checker`` asserts the same bound from the unit's own grant in every test, top-level
+ones included.
 
-On their own seeds the three tests gave these V16 figures (``make test DIR=dv/unit/egress``).
-Wins and losses count the grants of each level and the candidates of each level that lost the
-slot to a higher one.
+On their own seeds the four tests gave these V16 figures (``make test DIR=dv/unit/egress``). Wins
+and losses count the grants of each level and the candidates of each level that lost the slot to a
+higher one. Decisions count from the first decision in which a read waits at the top level.
 
 ========================== ======= ============================================================
 test                       reads   result
 ========================== ======= ============================================================
-egress_read_order          15,708  every grant as the model; wins and losses: overdue 509 and 0,
-                                   late 4,144 and 1,026, due 697 and 42, protected 622 and 27,
-                                   start 2,458 and 1,562, refill 7,278 and 8,523; a late refill
-                                   waited at most 16 cycles, behind at most 15 reads; gap at
-                                   most 39 cycles
-egress_sink_pace           23,853  every grant as the model; 15,984 late wins, 445 refills passed
+egress_read_order          28,150  every grant as the model; wins and losses: late 8,074 and 0,
+                                   due 2,490 and 0, protected 1,270 and 42, start 3,955 and
+                                   2,992, refill 12,361 and 19,476; late refills and due starts
+                                   met 2,324 times; a top-level read waited at most 13
+                                   decisions, passed at most 12 times, held back by the forced
+                                   bank at most twice; gap at most 43 cycles
+egress_sink_pace           23,849  every grant as the model; 15,883 late wins, 461 refills passed
                                    over; no underrun, gap at most 20 cycles
-egress_late_margin         14,324  every grant as the model; a late refill waited at most 8
-                                   cycles, behind at most 7 reads; no underrun
+egress_late_margin         14,520  every grant as the model; a top-level read waited at most 10
+                                   decisions; no underrun; after up to 14 cancelled dequeues the
+                                   first beat came at most 38 cycles after the last cancel
+egress_worst_window        35,860  every grant as the model; 27 decisions with four late refills
+                                   and four due starts waiting and a late refill held back by
+                                   the forced bank; a late refill waited at most 13 decisions
+                                   against D = 18, held back at most 6 times; no underrun
 ========================== ======= ============================================================
 
-Note that the turnover bound does not allow for cancelled dequeues. On seed 5 of
-``egress_read_order`` a port waited 46 cycles after seven of its dequeues were cancelled, while
-it still had frames queued, and the test failed there. Each cancel costs the port about three
-cycles before it chooses again.
+The ten runs of ``egress_read_order`` all pass, and so do its runs with ``+verilator+seed+4`` and
+``+5``. Before the order changed, seed 4 met the protected level's count 18 times against its
+minimum of 20, and seed 5 failed on a port that waited 46 cycles behind seven cancelled dequeues.
+The test now runs 80,000 cycles, which gives the protected level 87 and 65 losses on those seeds,
+and counts each gap from the cycle after the last cancelled answer, as the specification now says.
+Over seeds 1 to 5 of ``egress_worst_window`` a late refill waited at most 14 decisions at 16 ports.

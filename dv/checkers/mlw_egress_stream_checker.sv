@@ -30,8 +30,8 @@ module mlw_egress_stream_checker
   localparam int unsigned FORCED_GAP_CYCLES = 13;
 
   int unsigned failures = 0;  // read by testbenches that run past the first error
-  longint checked_frames = 0;  // frames followed to tlast with the sink inside the model
-  longint excused_cycles = 0;  // gap cycles allowed after a forced bank
+  longint checked_frames;  // frames followed to tlast with the sink inside the model
+  longint excused_cycles;  // gap cycles allowed after a forced bank
   int unsigned since_forced;
   int unsigned gap_run[NUM_PORTS];
 
@@ -49,6 +49,11 @@ module mlw_egress_stream_checker
   bit in_frame[NUM_PORTS];
   bit eight_beat[NUM_PORTS];  // the sink has kept to the model in this frame
   bit gap_error[NUM_PORTS];
+
+  initial begin
+    checked_frames = 0;
+    excused_cycles = 0;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
