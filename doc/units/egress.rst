@@ -400,12 +400,20 @@ the ports.
 also runs in every top-level test of the traffic manager. It follows each port's sink from the
 beats it takes. The work of the sink is every byte taken plus 20 bytes after each tlast, draining at
 1 Gb/s. From a frame's first beat the sink may hold eight beats of that frame and one more for
-every beat time after the work ahead of the frame has drained. While a sink keeps inside that
-allowance and falls no more than nine beats behind it, the checker asserts that tvalid is high in
-every cycle of the frame in which tready is high and the sink may take another beat. A sink that
-takes more (a deep sink) or falls further behind (one whose own MAC would run dry) is not checked
-for the rest of that frame. The nine beats allow a MAC that spends a whole beat time on a partial
-last beat. At the end of a run it prints how many frames it followed to tlast.
+every beat time after the work ahead of the frame has drained. While a sink keeps within one beat
+of that allowance and falls no more than nine beats behind it, the checker asserts that tvalid is
+high in every cycle of the frame in which tready is high and the sink may take another beat within
+the allowance. A sink that takes more (a deep sink) or falls further behind (one whose own MAC
+would run dry) is not checked for the rest of that frame. The one beat allows a MAC that starts
+sending a beat in the cycle it takes it from idle, as the MAC models of the testbenches do, and the
+nine beats a MAC that spends a whole beat time on a partial last beat. At 16 ports a gap of up to
+13 cycles is allowed within 40 cycles of a forced bank, as the specification allows, and counted.
+At the end of a run the checker prints how many frames it followed to tlast.
+
+With LATE_MARGIN set to zero in a copy of the RTL and the unit environment's own tvalid and
+underrun checks taken out, ``egress_line_rate`` failed on the stream checker's assertion. Before
+the one-beat allowance was added it did not, because every frame after an idle sink was dropped
+from the check.
 
 The DRR reference model (``mlw_egress_drr_pkg``) is written from the scheduling rule of the
 interface specification and the class order given under Choice above, not from the scheduler's

@@ -22,6 +22,7 @@ module mlw_egress_stream_checker
   localparam longint GAP_BYTES = 20;  // preamble and inter-frame gap
   localparam longint SINK_BEATS = 8;
   localparam longint LAG_BEATS = SINK_BEATS + 1;  // a MAC may spend a whole beat time on a partial last beat
+  localparam longint LEAD_BEATS = 1;  // a MAC that starts a beat the cycle it takes it from idle
 
   // At 16 ports the specification lets tvalid drop for up to 13 cycles inside a frame when the
   // buffer's writer has been forcing a bank, which a late refill feels within about 40 cycles.
@@ -40,8 +41,9 @@ module mlw_egress_stream_checker
   // of eight beats. Its work is every byte it has taken plus the gap after each tlast, draining
   // at line rate. From the first beat of a frame it may hold eight beats of that frame, and one
   // more for every beat time after the work queued ahead of the frame has drained. A sink that
-  // takes more than that, or falls more than about eight beats behind it (its MAC would already
-  // have run dry), is some other sink, and the frame is not checked further.
+  // takes more than one beat beyond that, or falls more than about eight beats behind it (its MAC
+  // would already have run dry), is some other sink, and the frame is not checked further. The
+  // gap is asserted only while the sink may take another beat within the allowance itself.
   longint work[NUM_PORTS];
   longint older_work[NUM_PORTS];
   longint allowance[NUM_PORTS];  // beats the sink may have taken, in 1/512 beat
@@ -95,7 +97,7 @@ module mlw_egress_stream_checker
         // BEATS TAKEN
         if (accepted) begin
           taken[p]++;
-          if (taken[p] * BEAT_UNITS > allowance[p]) begin
+          if (taken[p] * BEAT_UNITS > allowance[p] + LEAD_BEATS * BEAT_UNITS) begin
             eight_beat[p] = 1'b0;
           end
           work[p] += (m_axis_tlast[p] ? longint'($countones(m_axis_tkeep[p])) + GAP_BYTES
