@@ -19,6 +19,9 @@ module mlw_egress_env
   localparam int unsigned DRR_MIN_EVENTS = 20;  // exact fits and refills the rule test must see
   localparam int unsigned ORDER_MIN_EVENTS = 20;
   localparam int unsigned LATE_MARGIN_WINDOW = 80;  // cycles of cancelled dequeues, at least
+  localparam int unsigned WORST_BANK = 0;
+  localparam int unsigned WORST_FORCE_DELAY = 16;  // cycles from a release to the forced bank
+  localparam int unsigned WORST_FORCED_CYCLES = 80;
 
   // DUT SIGNALS
   logic rst_n;
@@ -67,6 +70,7 @@ module mlw_egress_env
   int bubble_percent;
   int cancel_percent;
   int avoid_percent;
+  int forced_bank = -1;
   bit generating = 1'b0;
   bit draining = 1'b0;
   longint cycle = 0;
@@ -88,6 +92,7 @@ module mlw_egress_env
   longint last_tlast[NUM_PORTS];
   longint gap_start[NUM_PORTS];
   int unsigned gap_cancels[NUM_PORTS];  // cancelled dequeues since the tlast
+  longint gap_restart[NUM_PORTS];  // cycle after the last cancelled answer of the gap, or -1
   bit gap_unqueued[NUM_PORTS];  // no frame queued or dequeued at some cycle of the gap
   longint choice_cycle[NUM_PORTS];
   int unsigned last_uid[NUM_QUEUES];
@@ -141,6 +146,9 @@ module mlw_egress_env
   longint choice_latency_sum = 0;
   longint choice_latency_count = 0;
   longint gap_max = 0;
+  longint cancel_gap_max = 0;  // longest gap after the last cancel, where a dequeue was cancelled
+  longint cancel_gap_raw = 0;
+  int unsigned cancel_gap_cancels = 0;
   longint gap_sum = 0;
   longint gap_count = 0;
   longint protected_latency_max = 0;
@@ -243,6 +251,7 @@ module mlw_egress_env
       .clk          (clk),
       .rst_n        (rst_n),
       .avoid_percent(avoid_percent),
+      .forced_bank  (forced_bank),
       .read_valid   (egress_buffer_read_valid),
       .read_cell    (egress_buffer_read_cell),
       .data         (buffer_egress_data),
@@ -292,8 +301,10 @@ module mlw_egress_env
   // CHOICE SNOOP
   // The dequeue grant is combinational inside the DUT, so it is captured at the falling edge,
   // where it has settled, and the queue model acts on it at the next rising edge.
+  // In the worst-window test only the odd ports' dequeues are cancelled.
   always @(negedge clk) begin
-    choice_valid = u_dut.dequeue_grant_valid;
+    choice_valid = u_dut.dequeue_grant_valid
+        && (!scenario.worst_window || queue_port(u_dut.dequeue_queue_next) % 2 == 1);
     choice_queue = u_dut.dequeue_queue_next;
   end
 
@@ -324,6 +335,7 @@ module mlw_egress_env
       last_tlast[p] = -1;
       gap_start[p] = -1;
       gap_cancels[p] = 0;
+      gap_restart[p] = -1;
       gap_unqueued[p] = 1'b0;
       choice_cycle[p] = -1;
       mac_fifo[p].delete();
@@ -407,6 +419,9 @@ module mlw_egress_env
         if (scenario.late_margin && queue_port(q) == 0) begin
           target = (queue_class(q) == PROTECTED_CLASS) ? 2 : 0;
         end
+        if (scenario.worst_window && queue_port(q) % 2 == 0) begin
+          target = (queue_class(q) == 0) ? 2 : 0;
+        end
         if (queued(q) < target) begin
           first_queue = q;
           found = 1'b1;
@@ -439,11 +454,20 @@ module mlw_egress_env
     if (scenario.late_margin) begin
       bytes = (queue_port(first_queue) == 0) ? scenario.max_bytes :
           $urandom_range(scenario.min_bytes + 63, scenario.min_bytes);
+    end else if (scenario.worst_window && queue_port(first_queue) % 2 == 0) begin
+      bytes = $urandom_range(MAX_FRAME_BYTES, MAX_FRAME_BYTES / 2);
     end else begin
       bytes = scenario.class_sizes ? class_bytes(class_index) : draw_bytes();
     end
-    uid   = next_uid;
-    frame = u_buffer.allocate_frame(bytes, uid, destinations.size());
+    uid = next_uid;
+    if (scenario.worst_window) begin
+      // Long frames on the even ports sit in the forced bank, the odd ports' frames elsewhere
+      frame = u_buffer.allocate_frame(
+          bytes, uid, destinations.size(), (queue_port(first_queue) % 2 == 0) ?
+          NUM_BANKS'(1) << WORST_BANK : ~(NUM_BANKS'(1) << WORST_BANK));
+    end else begin
+      frame = u_buffer.allocate_frame(bytes, uid, destinations.size());
+    end
     if (frame < 0) begin
       return;
     end
@@ -651,6 +675,9 @@ module mlw_egress_env
         end else begin
           cancelled++;
           gap_cancels[p]++;
+          if (gap_start[p] >= 0) begin
+            gap_restart[p] = cycle + 1;
+          end
         end
       end
 
@@ -794,17 +821,27 @@ module mlw_egress_env
           end
           if (gap_start[p] >= 0) begin
             longint gap;
+            longint bounded_gap;
             gap = cycle - gap_start[p];
             gap_sum += gap;
             gap_count++;
             if (gap > gap_max) begin
               gap_max = gap;
             end
-            if (scenario.check_gap && gap > scenario.gap_bound && !gap_unqueued[p]) begin
+
+            // A cancelled dequeue restarts the bound from the cycle after its answer
+            bounded_gap = (gap_restart[p] > gap_start[p]) ? cycle - gap_restart[p] : gap;
+            if (gap_cancels[p] != 0 && bounded_gap > cancel_gap_max) begin
+              cancel_gap_max = bounded_gap;
+              cancel_gap_raw = gap;
+              cancel_gap_cancels = gap_cancels[p];
+            end
+            if (scenario.check_gap && bounded_gap > scenario.gap_bound && !gap_unqueued[p]) begin
               fail($sformatf(
-                   "port %0d waited %0d cycles from tlast to the next first beat, with %0d cancelled dequeues",
+                   "port %0d waited %0d cycles from tlast to the next first beat, %0d of them after the last of %0d cancelled dequeues",
                    p,
                    gap,
+                   bounded_gap,
                    gap_cancels[p]
                    ));
             end
@@ -901,6 +938,7 @@ module mlw_egress_env
             last_tlast[p] = cycle;
             gap_start[p] = -1;
             gap_cancels[p] = 0;
+            gap_restart[p] = -1;
             gap_unqueued[p] = 1'b0;
             if (!egress_pause[p]) begin
               for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -1023,14 +1061,15 @@ module mlw_egress_env
 
   // READ ORDER COUNTS
   // A level that never met a lower one leaves its place in the order untested. Late and plain
-  // refills meet starts on every build. Only a common turnover at 16 ports makes starts overdue,
-  // so the smaller builds are checked read by read but not counted for all six levels.
+  // refills meet starts on every build. Only a common turnover at 16 ports makes many starts due,
+  // so the smaller builds are checked read by read but not counted for every level. Late refills
+  // and due starts share the top level, where they must also have met each other.
   function automatic void check_order_counts();
-    string names[6] = '{"overdue", "late", "due", "protected", "start", "refill"};
+    string names[5] = '{"late", "due", "protected", "start", "refill"};
     string text;
     bit all_levels;
     text = "";
-    for (int unsigned l = 0; l < 6; l++) begin
+    for (int unsigned l = 0; l < 5; l++) begin
       text = {
         text, $sformatf(" %s %0d/%0d", names[l], u_order.level_wins[l], u_order.level_passed[l])
       };
@@ -1040,17 +1079,36 @@ module mlw_egress_env
     $display(
         "env %0dx%0d %s: a late refill waited at most %0d cycles from its first decision, with at most %0d reads served ahead of it",
         NUM_PORTS, NUM_CLASSES, test_name, u_order.late_wait_max, u_order.late_passed_max);
+    $display(
+        "env %0dx%0d %s: a top-level read waited at most %0d decisions, passed at most %0d times and kept out by the forced bank at most %0d times; late refills and due starts met %0d times",
+        NUM_PORTS, NUM_CLASSES, test_name, u_order.top_wait_max, u_order.top_passed_max,
+        u_order.top_blocked_max, u_order.top_mixed);
+    if (scenario.worst_window) begin
+      $display(
+          "env %0dx%0d %s: %0d decisions with at least %0d late refills and %0d due starts waiting at the top and a late refill kept out by the forced bank; a late refill waited at most %0d decisions at the top",
+          NUM_PORTS, NUM_CLASSES, test_name, u_order.worst_decisions, (NUM_PORTS + 3) / 4,
+          (NUM_PORTS + 3) / 4, u_order.late_top_wait_max);
+      // Only at 16 ports does the margin leave little room for forced decisions. The smaller
+      // builds cover the worst case on paper, and their windows come up only a few times.
+      if (NUM_PORTS >= 16 && u_order.worst_decisions < ORDER_MIN_EVENTS) begin
+        fail($sformatf("the worst window came up in only %0d decisions", u_order.worst_decisions));
+      end
+      return;
+    end
     if (scenario.late_margin) begin
       return;
     end
     all_levels = scenario.turnover && NUM_PORTS >= 16;
-    for (int unsigned l = 0; l < 5; l++) begin
-      if ((all_levels || l == 1) && u_order.level_wins[l] < ORDER_MIN_EVENTS) begin
+    for (int unsigned l = 0; l < 4; l++) begin
+      if ((all_levels || l == 0) && u_order.level_wins[l] < ORDER_MIN_EVENTS) begin
         fail($sformatf("only %0d %s reads won the slot", u_order.level_wins[l], names[l]));
       end
     end
-    for (int unsigned l = 1; l < 6; l++) begin
-      if ((all_levels || l == 5) && u_order.level_passed[l] < ORDER_MIN_EVENTS) begin
+    if (all_levels && u_order.top_mixed < ORDER_MIN_EVENTS) begin
+      fail($sformatf("late refills and due starts met only %0d times", u_order.top_mixed));
+    end
+    for (int unsigned l = 2; l < 5; l++) begin
+      if ((all_levels || l == 4) && u_order.level_passed[l] < ORDER_MIN_EVENTS) begin
         fail($sformatf(
              "a %s read lost to a higher level only %0d times", names[l], u_order.level_passed[l]));
       end
@@ -1156,6 +1214,25 @@ module mlw_egress_env
           window_next = cycle + $urandom_range(250, 150);
         end
       end
+      // WORST WINDOW
+      // From each release the odd ports' dequeues are cancelled for a time that steps over
+      // the rounds, so their starts reach the top level at every phase of the even ports'
+      // refills. Once the even ports have read their starts, every read of their bank forces
+      // that bank in the next cycle.
+      if (scenario.worst_window && turnover_cycle >= 0) begin
+        if (cycle == turnover_cycle + 1) begin
+          cancel_percent = 100;
+        end
+        if (cycle == turnover_cycle + 1 + WORST_FORCE_DELAY) begin
+          forced_bank = int'(WORST_BANK);
+        end
+        if (cycle == turnover_cycle + 1 + 4 + (turnover_rounds * 7) % 29) begin
+          cancel_percent = 0;
+        end
+        if (cycle == turnover_cycle + 1 + WORST_FORCED_CYCLES) begin
+          forced_bank = -1;
+        end
+      end
       foreach (reset_at[r]) begin
         if (reset_at[r] == c) begin
           rst_n = 1'b0;
@@ -1175,6 +1252,7 @@ module mlw_egress_env
     pushout_percent = 0;
     cancel_percent = 0;
     avoid_percent = 0;
+    forced_bank = -1;
     quiet = 0;
     while (!failed && quiet < 20) begin
       @(negedge clk);
@@ -1218,6 +1296,11 @@ module mlw_egress_env
       $display(
           "env %0dx%0d %s: tlast to next first beat (next frame queued) max %0d mean %0.1f cycles over %0d gaps",
           NUM_PORTS, NUM_CLASSES, test_name, gap_max, real'(gap_sum) / real'(gap_count), gap_count);
+    end
+    if (cancelled != 0) begin
+      $display(
+          "env %0dx%0d %s: after a cancelled dequeue, the next first beat came at most %0d cycles after the last cancel (%0d after the tlast, %0d cancels)",
+          NUM_PORTS, NUM_CLASSES, test_name, cancel_gap_max, cancel_gap_raw, cancel_gap_cancels);
     end
     if (protected_latency_count != 0) begin
       $display(
