@@ -1102,6 +1102,226 @@ module mlw_tb_harness
     pass();
   endtask
 
+  // WRITE SLOT RATE
+  // Every port sends one-beat frames back to back while every output is paused, so no cell is
+  // read and no bank is taken from the writer. Each cell the slot decides frees a staging cell,
+  // so the tlast beats taken at the ports count the slot's cells one for one.
+  localparam int SLOT_FRAME_BYTES = 8;
+  localparam int SLOT_BLOCK = 64;  // cycles per block of the per-block minimum
+
+  task automatic test_slot_rate(input int frames_per_port);
+    longint window_start;
+    longint window_end;
+    longint cells_start;
+    longint block_start;
+    longint cells_block;
+    longint taken;
+    longint cycles;
+    int block_least = SLOT_BLOCK;
+    int blocks = 0;
+    int value;
+    bit error;
+    bit dry = 1'b0;
+    watchdog_limit = longint'(frames_per_port) * NUM_PORTS * 2 + 100_000;
+    traffic.paced = 1'b0;
+    pause_directed <= '1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < frames_per_port; i++) begin
+        traffic.add_directed(traffic.make_frame(p, SLOT_FRAME_BYTES, rng.range(0, NUM_CLASSES - 2),
+                                                1 << ((p + 1 + i) % NUM_PORTS)));
+      end
+    end
+    traffic_enable <= 1'b1;
+
+    // Measure once every staging cell has filled, and stop when the first source runs dry
+    while (scoreboard.cells_in == 0) @(posedge clk);
+    repeat (4 * NUM_PORTS) @(posedge clk);
+    window_start = cycle;
+    cells_start = scoreboard.cells_in;
+    block_start = cycle;
+    cells_block = cells_start;
+    while (!dry) begin
+      @(posedge clk);
+      foreach (traffic.directed[p]) if (traffic.directed[p].items.size() == 0) dry = 1'b1;
+      if (cycle - block_start == longint'(SLOT_BLOCK)) begin
+        if (scoreboard.cells_in - cells_block < longint'(block_least))
+          block_least = int'(scoreboard.cells_in - cells_block);
+        blocks++;
+        block_start = cycle;
+        cells_block = scoreboard.cells_in;
+      end
+    end
+    window_end = cycle;
+    taken = scoreboard.cells_in - cells_start;
+    cycles = window_end - window_start;
+
+    // Cells are still arriving here, so this read is not one for the model
+    u_ports.apb_read(REG_FREE_CELLS, value, error);
+
+    pause_directed <= '0;
+    stop_and_drain();
+    figure("cells taken per cycle with one-beat frames on every port", $sformatf(
+           "%.3f (%0d cells in %0d cycles), fewest in a %0d-cycle block %0d of %0d blocks",
+           real'(taken) / real'(cycles), taken, cycles, SLOT_BLOCK, block_least, blocks));
+    figure("FREE_CELLS at the end of the window", $sformatf("%0d", value));
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+    if (blocks == 0) fail("testbench: the window held no whole block");
+
+    // One cell per cycle, less one cycle at each end of the window for sampling
+    if (taken < cycles - 2) begin
+      fail($sformatf(
+           "write slot took %0d cells in %0d cycles with every port ready", taken, cycles));
+    end
+    pass();
+  endtask
+
+  // EGRESS READ SLOT WORST CASE
+  // Even ports send maximum frames, started together so that their refills fall due together.
+  // Odd ports turn over together from one-cell leads, with 129 to 1,024-byte frames queued behind,
+  // so their start reads pile up and pass the 12-cycle level. The odd release is swept over one
+  // cell time of the even ports, because the phase of the even refills is not seen at the ports.
+  localparam int WORST_ROUNDS = 36;
+  localparam int WORST_CELL_CYCLES = 33;  // a 64-byte cell takes 32.8 cycles at 1 Gb/s
+
+  task automatic open_ports(logic [NUM_PORTS-1:0] ports);
+    @(posedge clk);
+    #1;
+    foreach (ports[p]) if (ports[p]) setup.sink_mode[p] = SINK_MAC;
+  endtask
+
+  task automatic test_egress_worst_case();
+    logic [NUM_PORTS-1:0] even_ports;
+    mlw_statistic odd_gaps = new();
+    mlw_statistic other_gaps = new();
+    int gap_violations = 0;
+    longint gap_worst = 0;
+    string gap_worst_text = "none";
+    int free_least = NUM_CELLS;
+    int free_most = 0;
+    longint start;
+    foreach (even_ports[p]) even_ports[p] = (p % 2) == 0;
+    watchdog_limit = longint'(WORST_ROUNDS) * ROUND_LIMIT + 200_000;
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+    start = cycle;
+
+    for (int round = 0; round < WORST_ROUNDS; round++) begin
+      int offset = round % (WORST_CELL_CYCLES + 1);
+      int queued[NUM_PORTS];
+      int waited = 0;
+      int value;
+      bit error;
+      longint common_last;
+
+      foreach (turnover_first[p]) begin
+        turnover_first[p].delete();
+        turnover_last[p].delete();
+        turnover_keys[p].delete();
+        turnover_shown[p] = 1'b0;
+      end
+      turnover_watch = 1'b1;
+      hold_sinks();
+
+      // Frames of each port come from one source, so they leave in the order queued
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int source = (p + 1 + round) % NUM_PORTS;
+        if (even_ports[p]) begin
+          queued[p] = 2;
+          for (int i = 0; i < queued[p]; i++) begin
+            traffic.add_directed(traffic.make_frame(source, FRAME_MAX_BYTES,
+                                                    rng.range(0, NUM_CLASSES - 2), 1 << p));
+          end
+        end else begin
+          queued[p] = rng.range(2, 3);
+          traffic.add_directed(traffic.make_frame(source, rng.range(57, 64),
+                                                  rng.range(0, NUM_CLASSES - 2), 1 << p));
+          for (int i = 0; i < queued[p]; i++) begin
+            traffic.add_directed(traffic.make_frame(source, rng.range(129, 1024),
+                                                    rng.range(0, NUM_CLASSES - 2), 1 << p));
+          end
+        end
+      end
+      while (m_axis_tvalid != '1) wait_turnover("a first frame on every port", waited);
+      while (ingress_idle != '1) wait_turnover("the end of ingress", waited);
+      repeat (scoreboard.order_margin + 20) @(posedge clk);
+
+      // Ports may already have read a held lead whole, so this read is not one for the model
+      u_ports.apb_read(REG_FREE_CELLS, value, error);
+      if (value < free_least) free_least = value;
+      if (value > free_most) free_most = value;
+
+      // Even ports start in one cycle, odd leads are released two cells and the offset later
+      open_ports(even_ports);
+      repeat (2 * WORST_CELL_CYCLES + offset) @(posedge clk);
+      open_ports(~even_ports);
+      while (scoreboard.outstanding != 0) wait_turnover("the end of the round", waited);
+      repeat (150) @(posedge clk);
+      turnover_watch = 1'b0;
+
+      common_last = turnover_last[1][0];
+      for (int p = 1; p < NUM_PORTS; p += 2) begin
+        if (turnover_last[p][0] != common_last) begin
+          fail($sformatf(
+               "testbench: round %0d, port %0d took its lead tlast in cycle %0d and port 1 in %0d",
+               round,
+               p,
+               turnover_last[p][0],
+               common_last
+               ));
+        end
+      end
+
+      // Every frame after the first was queued at its predecessor's tlast
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int frames = queued[p] + (even_ports[p] ? 0 : 1);
+        if (turnover_first[p].size() != frames || turnover_last[p].size() != frames) begin
+          fail($sformatf(
+               "testbench: round %0d, port %0d showed %0d first beats and %0d tlasts of %0d frames",
+               round,
+               p,
+               turnover_first[p].size(),
+               turnover_last[p].size(),
+               frames
+               ));
+        end
+        for (int i = 1; i < frames; i++) begin
+          longint gap = turnover_first[p][i] - turnover_last[p][i-1];
+          if (!even_ports[p] && i == 1) odd_gaps.add(gap);
+          else other_gaps.add(gap);
+          if (gap > longint'(EGRESS_GAP_LIMIT)) gap_violations++;
+          if (gap > gap_worst) begin
+            gap_worst = gap;
+            gap_worst_text = $sformatf(
+                "round %0d, port %0d, %0d cycles from tlast in cycle %0d", round, p, gap,
+                turnover_last[p][i-1]);
+          end
+        end
+      end
+      $display("round %0d: odd release %0d cycles after the even start, odd turnover in cycle %0d",
+               round, 2 * WORST_CELL_CYCLES + offset, common_last);
+      hold_sinks();
+    end
+
+    // An underrun at an eight-beat sink fails in the egress MAC model as it happens
+    figure("odd-port turnover, tlast to next first beat", odd_gaps.text());
+    figure("other gaps with the next frame queued", other_gaps.text());
+    figure("gaps above 43 cycles", $sformatf("%0d, longest %s", gap_violations, gap_worst_text));
+    figure("FREE_CELLS before each round", $sformatf("%0d to %0d", free_least, free_most));
+    open_sinks('0);
+    stop_and_drain();
+    check_statistics();
+    check_no_loss();
+    check_model(1'b1);
+    report_traffic(cycle - start);
+    if (gap_violations != 0) begin
+      fail($sformatf("%0d gaps above %0d cycles, longest %s", gap_violations, EGRESS_GAP_LIMIT,
+                     gap_worst_text));
+    end
+    pass();
+  endtask
+
   // TEST SELECTION
   initial begin
     int cycles;
@@ -1145,6 +1365,8 @@ module mlw_tb_harness
       "random": test_small_random((cycles != 0) ? cycles : 30_000);
       "full_buffer_reads": test_full_buffer_reads((cycles != 0) ? cycles : 30_000);
       "turnover_all": test_turnover_all();
+      "slot_rate": test_slot_rate(NUM_CELLS / (2 * NUM_PORTS));
+      "egress_worst_case": test_egress_worst_case();
       default: fail($sformatf("no test named %s", test));
     endcase
   end
