@@ -143,11 +143,21 @@ free cells        3 x NUM_PORTS + 8                         56, 32, 20
 tail reservation  2 x 32 + 2 x NUM_PORTS                    96, 80, 72
 queue length      largest test frame in cells + 8           40, 40, 16
 free entries      2 x NUM_PORTS                             32, 16, 8
+shared entries    the free-entry margin, and in the strict  68, 36, 20
+                  view 2 x NUM_PORTS + 4 more
 used cells        4                                         4
 reserve room      4 + 32                                    36
 ================= ========================================= =================================
 
-When the strict and the lenient views agree, the decision is certain and the design must match it.
+The extra shared-entry margin is the specification's: the block's shared-entry check may see
+shared entries up to 2 x NUM_PORTS + 4 below their value and never above it. The other margins
+cover the time from a port event to the decision or the free in the block, which the specification
+does not bound, and were set from measurement. The queue-length margin comes from the longest frame
+that the harness sends, errored frames included, so it is 40 cells in the small build's soak tests.
+
+When the strict and the lenient views agree on the outcome, the decision is certain and the design
+must match it. A first cell that no view writes is dropped whole, so it is certain even where the
+views differ on its copy mask.
 Otherwise the model follows what the egress ports showed: a copy that left was accepted, and a
 frame of which no copy left was dropped at the first open decision. Any mismatch is reported as a
 finding:
@@ -158,7 +168,12 @@ finding:
 
 Pushout is followed in the same way. While shared free cells or entries are within their margins
 of the headroom, a queued copy that never left and heads a queue that can be a victim is taken as
-pushed out. A port dequeues its next frame when it accepts the tlast of its current frame, or at
+pushed out. The model takes one such copy per cycle, from the queue with the largest key, and
+stops as soon as the pool is above the margin again, as the block removes one copy per cycle while
+its trigger holds. Cycles in which the trigger did not hold give no removals to later events. The
+pools are taken here less the cells of frames that the model dropped at open decisions and one
+entry for each of their destinations, because the block may still hold them and its trigger then
+holds longer. A port dequeues its next frame when it accepts the tlast of its current frame, or at
 once when it is idle, and the model holds that frame until its first beat shows. So while a port is
 between frames, a head copy that is the next frame the port starts is passed over, and the copy
 behind it is taken instead when the queue is still a victim without the head. The pushout harness logs every pushout of the block instead, and there the model
@@ -174,10 +189,11 @@ the lenient view until the model frees them. The other harnesses log no pushouts
 above.
 
 A frame that never left and that the model dropped at an open decision may still be written by
-the block until its last cell, and the block may then hold it until a pushout. Its cells therefore
-count against free in the strict view until a pushout of its queue finds no other copy for the
-model to remove, or until a frame of the same queue that ended more than ``4 x NUM_PORTS + 32``
-cycles after it is sent. Pushout takes the head, so a stored frame is gone by then.
+the block until its last cell, and the block may then hold it until a pushout. Its cells, and an
+entry for each of its destinations, therefore count against the free pools in the strict view
+until a pushout of its queue finds no other copy for the model to remove, or until a frame of the
+same queue that ended more than ``4 x NUM_PORTS + 32`` cycles after it is sent. Pushout takes the
+head, so a stored frame is gone by then.
 
 The pushout harness logs the block's pushouts. Queues are first in, first out, so a frame that
 never left can have been stored only if a pushout of one of its queues was logged after its last
@@ -461,6 +477,50 @@ V16, sixteen protected frames            61         37           0          43  
 
 The 44-cycle gap was at a 256-beat sink, where no limit applies. The V8 rows were not run again.
 
+Write slot rate
+~~~~~~~~~~~~~~~
+
+``slot_rate`` (V16 and V8) checks that the write slot takes one cell in every cycle when every
+port has cells ready. Every ingress port sends one-beat frames (8 bytes, one cell each) back to back
+to a rotating unicast destination, NUM_CELLS / 2 cells in all, while every egress port is paused.
+Nothing is read, so no bank is taken from the writer and every cell the slot decides frees one
+staging cell, and the tlast beats taken at the ports count the slot's cells. The window opens
+4 x NUM_PORTS cycles after the first cell and closes when the first source has no frame left. The
+test fails when the ports take fewer cells than the window has cycles, less two for its ends. The
+ports are then released, and every frame must arrive, so every cell taken was written.
+
+Egress read slot worst case
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``egress_worst_case`` (V16 and V8) drives at the ports the case in which every port's refill falls
+due while every other port's start reads pile up. In each of 36 rounds all sinks are held while the
+frames are queued. Even ports get two 2,048-byte frames, odd ports a one-cell lead and two or three
+frames of 129 to 1,024 bytes behind it. The even sinks open in one cycle, so their cell boundaries
+fall together, and the odd sinks open 66 + k cycles later with k from 0 to 33, which sweeps the odd
+turnover over one cell time of the even ports. The eight-beat MAC model fails the test on any cycle
+in which tvalid is low inside a frame while it is ready, and on a transmit FIFO that runs empty
+inside a frame. Every gap from a tlast to the next first beat with the next frame queued must be
+within 43 cycles.
+
+The test does not reach the writer's forced bank. That needs every ready free cell in one bank,
+which at the ports only a nearly full buffer gives, and the bank cannot be aimed at the refills
+from the ports. The test prints FREE_CELLS before each round.
+
+Measured by ``make test TEST=v16_slot_rate``, ``TEST=v8_slot_rate``,
+``TEST=v16_egress_worst_case`` and ``TEST=v8_egress_worst_case``:
+
+============================ ============================== ==============================
+figure                       V16                            V8
+============================ ============================== ==============================
+cells taken per cycle        1.000 (1,668 in 1,668 cycles)  1.000 (1,860 in 1,860 cycles)
+fewest in a 64-cycle block   64                             64
+odd turnover gap, max        29 cycles (288 turnovers)      17 cycles (144 turnovers)
+other queued gaps, max       23 cycles                      14 cycles
+gaps above 43 cycles         0                              0
+underruns at the MAC         0                              0
+FREE_CELLS before a round    3,351 to 3,465                 3,690 to 3,775
+============================ ============================== ==============================
+
 Random tests on more seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -518,24 +578,29 @@ A pushout needs shared free plus the promised cells at most H, or shared entries
 promised entries at most H_e. The model frees a pushed-out copy's cells at once, which stands for
 the promise. A pushout therefore fails the test when the model's shared free, less the cells of
 frames it dropped at open decisions, is above H by more than the free-cell margin and its shared
-entries are above H_e by more than the entry margin. For 8 cycles after a RESERVE write the larger
-of held before and after the write is used, because the trigger comes a few cycles before the
-logged response. The interface specification states no lag between the ports and the trigger, so
-the bound is H plus the free-cell margin (88 cells in V16, 64 in V8).
+entries are above H_e by more than the entry margin. The Pushout section of the interface
+specification has the engine decide in cycle x, on shared free and held of that cycle, whether to
+request a removal in x+1, and the harness logs the queue manager's response one cycle after the
+request. So for 2 cycles after a RESERVE write the larger of held before and after the write is
+used. The free-cell margin stays, because the model frees a copy that leaves at its port events and
+the specification gives no time from those events to the free (88 cells in V16, 64 in V8).
 
 A multicast copy promises no cells, so when a pushout takes the last copy of a multicast frame the
 trigger counts that frame's cells only once they are free. The model frees them at the logged
-pushout, and for the next 8 cycles it leaves them out of the shared free that it checks. In
-``v8_hot_spot_multicast`` the block pushed out four copies of queue 24 on requests in cycles
-102,300 to 102,303, and the first three were the last copies of multicast frames of 2, 12 and 13
-cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302 (an egress release of 11 cells)
-and 590 in cycle 102,306, with HELD_CELLS at 512. The model had freed all 27 multicast cells by the
-fourth pushout and saw a shared free of 70 cells. Without them it sees 43, within the bound, and
-the test passes. The request in cycle 102,303 came while FREE_CELLS less HELD_CELLS read 43 in the
-cycle before, which the specification allows only if the trigger may act on an older shared free.
-It does not say which cycle's shared free the trigger uses. The reads come from
-``+STATUS_TRACE_FROM=<cycle>``, which polls FREE_CELLS from that cycle in tests that make no APB
-access under traffic, and the requests and responses from ``+PUSHOUT_TRACE``.
+pushout, and for the next 8 cycles it leaves them out of the shared free that it checks. The
+specification counts such a frame's cells as promised in the cycle of a later request on one of its
+copies and the three cycles after it, and ties the time to the free to the latency of this design,
+so the model keeps its own 8 cycles. In ``v8_hot_spot_multicast`` the block pushed out four copies
+of queue 24 on requests in cycles 102,300 to 102,303, and the first three were the last copies of
+multicast frames of 2, 12 and 13 cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302
+(an egress release of 11 cells) and 590 in cycle 102,306, with HELD_CELLS at 512. The model had
+freed all 27 multicast cells by the fourth pushout and saw a shared free of 70 cells. Without them
+it sees 43, within the bound, and the test passes. The request in cycle 102,303 came while
+FREE_CELLS less HELD_CELLS read 43 in the cycle before. The specification now has the trigger decide
+on the shared free of the cycle before the request, so that request needs the entry trigger, and
+these runs do not log the entry pool. The reads come from ``+STATUS_TRACE_FROM=<cycle>``, which
+polls FREE_CELLS from that cycle in tests that make no APB access under traffic, and the requests
+and responses from ``+PUSHOUT_TRACE``.
 
 Every test also prints how many admission decisions the model checked exactly, for first cells and
 for later cells apart. The others fell within the margins and were followed.
@@ -1138,80 +1203,115 @@ Results
 
 Measured by ``make test DIR=soak_v16``, ``DIR=soak_v8`` and ``DIR=soak_small`` on the lists' seeds.
 Each run had four drain points and one reset under traffic. Each list has a ``soak_long`` test on a
-new seed (104, 204 and 304) with the default 200,000 cycles of traffic, because the seed sweeps
-below were cut to 40,000 cycles. v16_soak_long took 134 s of wall time on one core of a loaded
-machine.
+new seed (104, 204 and 304) with the default 200,000 cycles of traffic. v16_soak_long took 230 s of
+wall time on one core of a heavily loaded machine.
 
-====================== ======== ========== ============== ============ =========== =========================
+====================== ======== ========== ============== ============ =========== ======
 test                   cycles   copies     RESERVE and    lossless     first cells result
                                 sent       CONTROL writes checked,     checked
                                                           outside      exactly
-====================== ======== ========== ============== ============ =========== =========================
-v16_soak_a             286,816  9,225      593, 57        30, 45       4,239/4,880 pass
-v16_soak_b             280,301  9,490      702, 39        74, 39       4,544/5,180 pass
+====================== ======== ========== ============== ============ =========== ======
+v16_soak_a             286,816  9,225      593, 57        30, 45       4,242/4,880 pass
+v16_soak_b             280,301  9,490      702, 39        74, 39       4,543/5,180 pass
 v16_soak_tail_drop     301,977  10,177     636, 2         0, 109       2,916/5,129 pass
-v16_soak_long          298,760  11,249     650, 58        106, 71      4,066/5,524 model finding (known)
+v16_soak_long          298,760  11,249     650, 58        106, 71      4,073/5,524 pass
 v8_soak_a              253,017  4,528      709, 53        33, 9        2,753/2,753 pass
-v8_soak_b              324,192  5,584      590, 62        34, 9        2,608/2,788 model finding (known)
+v8_soak_b              324,192  5,584      590, 62        34, 9        2,594/2,788 pass
 v8_soak_tail_drop      263,147  3,941      629, 2         0, 39        2,381/2,381 pass
 v8_soak_long           261,087  3,777      598, 51        41, 28       2,603/2,603 pass
-small_soak_a           206,245  2,397      667, 42        23, 27       0/3,435     pass
-small_soak_b           206,498  2,074      666, 44        13, 61       0/3,360     pass
-small_soak_c           207,370  1,780      624, 48        35, 23       0/3,118     pass
-small_soak_long        204,829  2,493      675, 50        13, 55       0/3,976     pass
-====================== ======== ========== ============== ============ =========== =========================
+small_soak_a           206,245  2,397      667, 42        23, 27       586/3,435   pass
+small_soak_b           206,498  2,074      666, 44        13, 61       384/3,360   pass
+small_soak_c           207,370  1,780      624, 48        35, 23       420/3,118   pass
+small_soak_long        204,829  2,493      675, 50        13, 55       476/3,976   pass
+====================== ======== ========== ============== ============ =========== ======
 
-In v8_soak_a and v8_soak_long no copy was dropped, because their eight ports at the drawn loads
-never filled the buffer. On the small build the model checked no first cell exactly in these runs,
-where the earlier version of this table gave 171, 85 and 132. The cause was not looked into. Counter windows, drain points and the bound checkers found no fault of the design on these
-seeds. The two failures are the reference model's, and both are listed in the known failures:
+In v8_soak_a, v8_soak_long and v8_soak_tail_drop no copy was dropped, because their eight ports at
+the drawn loads never filled the buffer. Counter windows, drain points and the bound checkers found
+no fault of the design on these seeds.
 
-* v16_soak_long. At its fourth drain point the model still holds the copy of broadcast frame
-  15:338 for queue 19, which it admitted for certain at cycle 257,539 (shared free 370). The block
-  never sent that copy and its DROP_COUNT and PUSHOUT_COUNT account for it, so FREE_CELLS,
-  FREE_ENTRIES and HELD_ENTRIES differ from the model by that one copy. Without pushout events
-  the model never took that copy as pushed out before the drain point. This is not traced
-  further.
-* v8_soak_b. The model's free cells drift from FREE_CELLS while it follows the ports without
-  pushout events. FREE_CELLS read 1,501 near cycle 44,040, where the model counted 1,709 free
-  cells, and 1,672 near cycle 47,877, where it counted 1,596, with held between 1,626 and 1,646.
-  From cycle 47,905 the model drops for certain frames that the block kept and sent (frame 7:87
-  first). The model now passes over a head copy that its port has already dequeued, as the
-  Pushout section of the interface specification requires, but that did not change this run. In the cycles before the finding
-  every queue that could be a victim had at its head a copy that its port later sent and had not
-  yet dequeued, so the block cannot have freed cells by pushout there either. The drift is not
-  traced further.
-* small_soak_a and small_soak_c used to fail where a first cell reached the port one or two
-  cycles before a CONTROL write that enables pushout. The model now leaves such decisions open,
-  and both pass.
-* On the small build the model also refuses a first cell for the class limit when another cell
-  for the same queue reached the ports in the same cycle. The write slot may serve the two in
-  either order, so the block can admit it. This showed on six of the twenty extra seeds below.
+v8_soak_b and v16_soak_long used to fail on the reference model. Both failures were the model's,
+from one fault, and both tests now pass. We traced them in a build outside the lists that also
+logs FREE_CELLS from the register block's input every 20 cycles as a status read, and prints the
+model's free cells beside it.
+
+* v8_soak_b. The first large step between the two came in cycle 34,195. A RESERVE write of 200
+  cells to queue 11 took the model's shared free to zero, and in that one cycle the model took as
+  pushed out every copy that never left and headed a queue that could be a victim, more than 480
+  cells from queues 0 to 14. The block removes one copy per cycle, and only while its trigger
+  holds, so it freed those cells over the following thousands of cycles. The model's free count ran
+  up to 506 cells above FREE_CELLS. Once the block had pushed out the same copies the model was
+  below it, and from cycle 47,348 it refused for certain frames that the block kept (7:87 first).
+* v16_soak_long. The same fault. In cycle 14,687 the model's shared free first came within H plus
+  its margin (88 cells), and it took 107 copies as pushed out at once, which raised its shared free
+  to 427. Its free count then stayed about 320 cells above FREE_CELLS for the rest of the run. In
+  cycle 257,539 it admitted broadcast frame 15:338 for certain at a shared free of 370, with
+  FREE_CELLS 320 cells lower, and the block dropped or pushed out the copy for queue 19, as its
+  counters showed.
+
+The Pushout section of the interface specification has the engine remove one copy per cycle while
+the trigger holds, and the model now follows pushouts that way (see Reference model). With that
+rule alone, in the tracing build, the model's free count in v8_soak_b stayed within 119 cells of
+FREE_CELLS, and the gap was made up of the cells of frames that it dropped at open decisions,
+which its strict view already counts.
+
+On the small build the model used to check no first cell exactly. There were two reasons:
+
+* a first cell that every view refused still counted as open when the views differed on its copy
+  mask, although the frame is dropped whole either way. In the small build nearly every refusal is
+  of that kind, because a 32-cell buffer in tail-drop mode refuses every frame that is not exempt,
+  and the queue-length margin (40 cells, from the longest errored frame) is above every class
+  limit there. Such a decision is now certain, which gives the figures in the table;
+* the margins (20 free cells, 40 cells of queue length, 72 of tail reservation and 8 entries) are
+  as large as much of the 32-cell buffer, so a decision that turns on free cells or on a queue
+  length is almost never outside them. The specification puts the decision at the earliest in the
+  third cycle after the cell's last beat, but bounds the later end only through the round robin of
+  the slot and "a few cycles" of waiting for a cell id, so these margins cannot yet be taken from
+  it and stay measured.
+
+The model still refuses a first cell for the class limit when another cell for the same queue
+reached the ports in the same cycle, although the slot may serve the two in either order. This was
+seen on earlier extra seeds of the small build and has not been changed.
 
 A small build in tail-drop mode admits only exempt frames, which need 32 cells of room on the
 charge queue, so a tail-drop soak there sends nothing. That variant is run on V16 and V8 only.
 
-We also ran further seeds outside the lists, each with the runner seed equal to its seed:
+More seeds
+~~~~~~~~~~
 
-* small build, full length, ``soak`` on seeds 311 to 330 and ``soak_tail_drop`` on 331 to 350.
-  Every tail-drop run passed but sent no copy, as explained above. Of the twenty ``soak`` runs, 7
-  passed, seven failed on the CONTROL-write finding and six on the class-limit finding. Each was
-  classified from the model's trace around its first finding (a CONTROL write one or two cycles
-  after the first cell, or CLASS_LIMIT[0] at 2 cells with a refusal in both views);
-* V16 and V8 at 40,000 cycles of traffic (``+CYCLES=40000``), ``soak`` on seeds 111 to 130 (V16)
-  and 211 to 230 (V8), ``soak_tail_drop`` on 131 to 150 and 231 to 250. All 80 runs passed, with
-  154,000 copies sent and 294 lossless protected frames checked. At this length the buffer rarely
-  filled (260 drops in the model over the 40 V16 runs and none in V8), so these runs test the
-  mix of errors, pauses, stalls, register traffic and resets more than admission at a full
-  buffer.
+Every soak test of the lists was also run once on three new seeds at full length, each under its
+own name (the list name followed by the seed, for example ``v16_soak_a_161``), so that the test
+runner's seed of the random initial state follows from the name as for a listed test.
 
-* V16 at full length, ``soak`` on seeds 151 to 154. Three passed. Seed 151 failed at its third
-  drain point: the block had drained to 4,096 free cells and entries and its counters accounted for
-  every copy, but the model still held two copies of queue 56, which it pushed out only later.
-  ``v16_soak_long`` in the list now shows the same finding. ``soak_tail_drop`` on seeds 155 to
-  158 passed.
+============================ ================ ===========================================
+tests                        seeds            result
+============================ ================ ===========================================
+v16_soak_a                   161, 162, 163    162 and 163 pass, 161 fails (known failure)
+v16_soak_b                   164, 165, 166    pass
+v16_soak_tail_drop           167, 168, 169    pass
+v16_soak_long                170, 171, 172    pass
+v8_soak_a                    261, 262, 263    pass
+v8_soak_b                    264, 265, 266    pass
+v8_soak_tail_drop            267, 268, 269    pass
+v8_soak_long                 270, 271, 272    pass
+small_soak_a                 361, 362, 363    pass
+small_soak_b                 364, 365, 366    pass
+small_soak_c                 367, 368, 369    pass
+small_soak_long              370, 371, 372    pass
+============================ ================ ===========================================
 
-None of these runs showed a fault of the design.
+``v16_soak_a_161`` is in the V16 list and in the known failures. At its second drain point the
+model holds 34 cells and two entries more than the block, and at its third 31 cells and one entry,
+the copy of frame 12:245 for queue 100. It admitted that copy for certain in cycle 193,357 while its
+free cells were within 2 of FREE_CELLS. From about cycle
+210,300 FREE_CELLS is 31 to 34 cells above the model's count, while FREE_CELLS less held is about
+120 to 190 cells, above H plus the model's margin. The queue's DROP_COUNT and PUSHOUT_COUNT account
+for the copy. The entry pool was not logged, so we could not tell whether the block pushed the copy
+out on its entry trigger, dropped a later cell, or the model's view of the pool is off there. Until
+that is traced it counts as a possible fault of the block.
+
+Before the model's changes of this build, earlier sweeps ran the small build on seeds 311 to 350
+and V16 and V8 on seeds 111 to 158 and 211 to 250, most at 40,000 traffic cycles. Those results
+belong to the earlier model and were not repeated.
 
 Coverage
 --------

@@ -28,7 +28,10 @@ package mlw_ref_model_pkg;
   // ADMISSION CONSTANTS
   localparam int MAX_FRAME_CELLS = 32;
   localparam int ENTRY_RAISE_CYCLES = 43;  // H_e stays raised this long after an entry refusal
-  localparam int TRIGGER_LAG = 8;  // cycles from a pushout's trigger to its logged response
+  // The trigger decides in cycle x on shared free and held of that cycle, the request follows in
+  // x+1 and the logged response in x+2.
+  localparam int TRIGGER_LAG = 2;
+  localparam int MULTICAST_FREE_LAG = 8;  // pushout of a multicast copy to its free, not specified
   localparam int RAISE_LIMIT = 8191;  // a raise that reaches it stays there
 
   typedef enum int {
@@ -115,7 +118,7 @@ package mlw_ref_model_pkg;
     int pushouts_above_headroom;
     int worst_pushout_shared_free;
     longint held_write_cycle;
-    int held_before_write;  // largest held before the RESERVE writes of the last TRIGGER_LAG cycles
+    int held_before_write;  // largest held before the RESERVE writes that the trigger may not see
     longint unpromised_cycle[$];  // logged pushouts of a multicast frame's last copy
     int unpromised_cells[$];
 
@@ -127,7 +130,12 @@ package mlw_ref_model_pkg;
     // Cells of never-sent frames that the model dropped at an open decision, which the block may
     // still be writing or may have stored for a later pushout
     int ghost_cells;
+    int ghost_entries;
     mlw_model_frame ghosts[$];
+
+    // Removal slots used by the followed pushouts, one a cycle
+    longint follow_cycle;
+    bit follow_active;
 
     // Cells of never-sent frames that the model admitted at an open decision because a logged
     // pushout could have taken them, which the block may have refused or cut
@@ -159,6 +167,7 @@ package mlw_ref_model_pkg;
     int used_margin;
     int room_margin;
     int order_margin;  // frames ending closer than this may be appended in either order
+    int entry_lag;  // shared entries that the block's first cells may see below their value
 
     // CONFIGURATION
     bit pushout_enable;
@@ -229,6 +238,7 @@ package mlw_ref_model_pkg;
       used_margin = 4;
       room_margin = used_margin + MAX_FRAME_CELLS;
       order_margin = 4 * ports + 32;
+      entry_lag = 2 * ports + 4;
       cell_headroom = (cells / 4 < 32) ? cells / 4 : 32;
       entry_headroom = (cells / 4 < 2 * ports) ? cells / 4 : 2 * ports;
       raised_entry_headroom = (45 - ports > 2 * ports) ? 45 - ports : 2 * ports;
@@ -289,8 +299,11 @@ package mlw_ref_model_pkg;
       frame_table.delete();
       arriving.delete();
       ghost_cells = 0;
+      ghost_entries = 0;
       ghosts.delete();
       phantom_cells = 0;
+      follow_cycle = now;
+      follow_active = 1'b0;
       max_queue = 0;
       runner_up = 0;
       scan_pointer = 0;
@@ -510,8 +523,10 @@ package mlw_ref_model_pkg;
                                  output bit exempt, output bit entry_short);
       int free_view = free_view_of(bias);
       int shared_view = clamp(free_view - held_cells(), 0, num_cells);
-      int entries_view = clamp(free_entries() + bias * entry_margin, 0, num_cells);
-      int shared_entries_view = clamp(entries_view - held_entries(), 0, num_cells);
+      int entries_view = clamp(free_entries() + bias * entry_margin - ((bias < 0) ? ghost_entries : 0),
+                               0, num_cells);
+      int shared_entries_view = clamp(entries_view - held_entries() - ((bias < 0) ? entry_lag : 0),
+                                      0, num_cells);
       int rest_view = clamp(tail_rest() - bias * tail_margin, 0, num_cells);
       int flight_view = clamp(flight_rest() - bias * tail_margin, 0, num_cells);
       int max_key_view = key_of(exact_max(bias * length_margin), bias * length_margin);
@@ -762,11 +777,13 @@ package mlw_ref_model_pkg;
               exact_max(0), 0
           ),
           pushout_enable ? "pushout" : "tail drop",
-          (write_strict != write_loose || mask_strict != mask_loose) ? ", within margin" : "",
+          ((write_strict ? mask_strict : 0) != (write_loose ? mask_loose : 0)) ?
+              ", within margin" : "",
           write_strict ? mask_strict : 0,
           write_loose ? mask_loose : 0
       );
-      f.certain = mask_strict == mask_loose && write_strict == write_loose;
+      // A frame that no view writes is dropped whole, so its copy masks do not matter
+      f.certain = (write_strict ? mask_strict : 0) == (write_loose ? mask_loose : 0);
       if (!f.certain) begin
         uncertain_decisions++;
         uncertain_first++;
@@ -867,9 +884,13 @@ package mlw_ref_model_pkg;
     // A frame dropped at an open decision may still be written by the block until its last cell,
     // and may then be stored until the block pushes it out. The pushout must come before any later
     // frame of the same queue is sent, because pushout takes the head.
+    // A frame that the block may hold also takes an entry for each of its destinations
     function void track_ghost(mlw_model_frame f, int cells);
+      bit held_before = f.ghost_cells != 0;
       f.ghost_cells += cells;
       ghost_cells += cells;
+      if (!held_before && f.ghost_cells != 0) ghost_entries += $countones(f.dest);
+      if (held_before && f.ghost_cells == 0) ghost_entries -= $countones(f.dest);
     endfunction
 
     function void end_ghost(mlw_model_frame f, longint cycle);
@@ -1028,38 +1049,71 @@ package mlw_ref_model_pkg;
     // have done so: the pool is within its margin of the headroom, and the copy heads a queue that
     // can be a victim. A head that its port may already have dequeued is passed over, because
     // pushout then takes the copy behind it.
-    function void follow_pushout();
-      if (!pushout_enable) return;
-      if (shared_free() > cell_headroom + cell_margin &&
-          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin) begin
-        return;
-      end
+    // The block may still hold the cells and entries of frames that the model dropped at open
+    // decisions, so its trigger can hold while the model's own shared pools are above the margin.
+    function bit follow_trigger();
+      int shared_low = clamp(free_cells - ghost_cells - held_cells(), 0, num_cells);
+      int entries_low = clamp(shared_entries() - ghost_entries, 0, num_cells);
+      return pushout_enable &&
+          (shared_low <= cell_headroom + cell_margin ||
+           entries_low <= entry_headroom_at(entry_refused_view) + entry_margin);
+    endfunction
+
+    // The heaviest queue whose next removable copy never left, or -1
+    function int follow_victim(output int skip);
+      int best = -1;
+      int best_skip = 0;
       for (int q = 0; q < num_queues; q++) begin
         int port = q / num_classes;
-        forever begin
-          int skip = head_dequeued(q) ? 1 : 0;
-          mlw_model_frame f;
-          if (key_after(q, skip, length_margin) <= 0) break;
-          f = queues[q].items[skip];
-          if ((seen_mask(f.key) & (1 << port)) != 0) break;
-          if (tracing()) begin
-            $display("model cycle %0d: %s pushed out of queue %0d at shared free %0d%s", now,
-                     frame_name(f.key), q, shared_free(),
-                     (skip != 0) ? ", behind a dequeued head" : "");
-          end
-          void'(unlink(f, port));
-          pushout_count[q]++;
-          pushouts++;
-          release_cells(f);
+        int q_skip = head_dequeued(q) ? 1 : 0;
+        if (key_after(q, q_skip, length_margin) <= 0) continue;
+        if ((seen_mask(queues[q].items[q_skip].key) & (1 << port)) != 0) continue;
+        if (best < 0 || key_after(q, q_skip, 0) > key_after(best, best_skip, 0)) begin
+          best = q;
+          best_skip = q_skip;
         end
+      end
+      skip = best_skip;
+      return best;
+    endfunction
+
+    // The block removes one copy a cycle, and only while the trigger holds. Removing every
+    // candidate at once would free cells that the block frees much later, so the model would
+    // then admit for certain frames that the block refused, and later refuse frames it kept.
+    function void follow_pushout();
+      if (!follow_active && follow_cycle < now - 1) follow_cycle = now - 1;
+      while (follow_cycle < now && follow_trigger()) begin
+        int skip;
+        int q = follow_victim(skip);
+        int port;
+        mlw_model_frame f;
+        if (q < 0) break;
+        port = q / num_classes;
+        f = queues[q].items[skip];
+        if (tracing()) begin
+          $display("model cycle %0d: %s pushed out of queue %0d at shared free %0d%s", now,
+                   frame_name(f.key), q, shared_free(),
+                   (skip != 0) ? ", behind a dequeued head" : "");
+        end
+        void'(unlink(f, port));
+        pushout_count[q]++;
+        pushouts++;
+        release_cells(f);
+        follow_cycle++;
+      end
+      // Cycles without a trigger or a candidate give no removals to later events
+      follow_active = follow_trigger();
+      if (follow_cycle < now) begin
+        int skip;
+        if (!follow_active || follow_victim(skip) < 0) follow_cycle = now;
       end
     endfunction
 
-    // Cells freed by the pushouts of the last TRIGGER_LAG cycles that promised none
+    // Cells freed by the recent pushouts that promised none
     function int unpromised_recent();
       int sum = 0;
       while (unpromised_cycle.size() != 0 &&
-             unpromised_cycle[0] + longint'(TRIGGER_LAG) <= now) begin
+             unpromised_cycle[0] + longint'(MULTICAST_FREE_LAG) <= now) begin
         void'(unpromised_cycle.pop_front());
         void'(unpromised_cells.pop_front());
       end
@@ -1409,6 +1463,7 @@ package mlw_ref_model_pkg;
       reset_config();
       reset_state();
       now = 0;
+      follow_cycle = 0;
       foreach (pushouts_left[q]) pushouts_left[q] = 0;
       foreach (log[i]) if (log[i].kind == EV_PUSHOUT) pushouts_left[log[i].queue]++;
       foreach (start_order[p]) begin
