@@ -38,10 +38,10 @@ module mlw_admission_queues
     input frame_cells_t free_cells,
 
     // QUEUE STATE AND CONFIGURATION
-    input count_t [NUM_QUEUES-1:0] queue_length,
-    input count_t [NUM_QUEUES-1:0] queue_frames,
+    input count_t [ NUM_QUEUES-1:0] queue_length,
+    input count_t [ NUM_QUEUES-1:0] queue_frames,
     input count_t [NUM_CLASSES-1:0] csr_class_limit,
-    input count_t [NUM_QUEUES-1:0] csr_reserve,
+    input count_t [ NUM_QUEUES-1:0] csr_reserve,
 
     // SLOT OF THE LAST CYCLE
     output logic outcome_released,
@@ -111,7 +111,7 @@ module mlw_admission_queues
   owed_t [NUM_QUEUES-1:0] reserved_rest_q;
 
   assign outcome_released = outcome_q.released;
-  assign outcome_charged = outcome_q.charged;
+  assign outcome_charged  = outcome_q.charged;
 
   // QUEUE TESTS
   // The tests of every queue are formed in parallel from flops, and the slot selects the bits of its
@@ -164,8 +164,8 @@ module mlw_admission_queues
   // cycle's append, free record and rest changes on top. The steps of the outcome are formed once.
   count_t pending_step_released;
   count_t used_step_returned;
-  owed_t rest_step_left;
-  owed_t rest_step_moved;
+  owed_t  rest_step_left;
+  owed_t  rest_step_moved;
 
   assign pending_step_released = '0 - count_t'(outcome_q.frame_written);
   assign used_step_returned = '0 - count_t'(outcome_q.frame_charged);
@@ -213,8 +213,7 @@ module mlw_admission_queues
         pending_q[queue] <= '0;
         pending_frames_q[queue] <= '0;
       end else if ((member && (outcome_q.written || outcome_q.released)) || appended) begin
-        pending_q[queue] <= pending[queue] -
-            (appended ? count_t'(append_cells) : '0);
+        pending_q[queue] <= pending[queue] - (appended ? count_t'(append_cells) : '0);
         pending_frames_q[queue] <= pending_frames[queue] - pending_frames_t'(appended);
       end
     end
@@ -223,8 +222,7 @@ module mlw_admission_queues
       if (!rst_n) begin
         used_q[queue] <= '0;
       end else if (charged_here || returned_here || freed_here) begin
-        used_q[queue] <= used[queue] -
-            (freed_here ? count_t'(free_cells) : '0);
+        used_q[queue] <= used[queue] - (freed_here ? count_t'(free_cells) : '0);
       end
     end
 

@@ -2,58 +2,58 @@
 module mlw_csr
   import mlw_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 16,
-  parameter int unsigned NUM_CLASSES = 8,
-  parameter int unsigned NUM_CELLS = 4096,
-  parameter bit EXACT_VICTIM = 1'b0,
-  localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned NUM_CELLS = 4096,
+    parameter bit EXACT_VICTIM = 1'b0,
+    localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB
-  input logic psel,
-  input logic penable,
-  input logic pwrite,
-  // verilator lint_off UNUSEDSIGNAL
-  // No register uses paddr[1:0] or the upper half of a written word.
-  input logic [APB_ADDR_W-1:0] paddr,
-  input logic [APB_DATA_W-1:0] pwdata,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic [APB_DATA_W-1:0] prdata,
-  output logic pready,
-  output logic pslverr,
+    // APB
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    // No register uses paddr[1:0] or the upper half of a written word.
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
 
-  // CONFIGURATION
-  output count_t [NUM_CLASSES-1:0] csr_class_limit,
-  output count_t [NUM_QUEUES-1:0] csr_reserve,
-  output logic csr_admission_reserve_valid,
-  output queue_id_t csr_admission_reserve_queue,
-  output count_t csr_admission_reserve_value,
-  output logic csr_pushout_enable,
-  output quantum_t [NUM_CLASSES-1:0] csr_quantum,
+    // CONFIGURATION
+    output count_t [NUM_CLASSES-1:0] csr_class_limit,
+    output count_t [NUM_QUEUES-1:0] csr_reserve,
+    output logic csr_admission_reserve_valid,
+    output queue_id_t csr_admission_reserve_queue,
+    output count_t csr_admission_reserve_value,
+    output logic csr_pushout_enable,
+    output quantum_t [NUM_CLASSES-1:0] csr_quantum,
 
-  // STATUS
-  input count_t buffer_free_cells,
-  input count_t queue_free_entries,
-  input count_t admission_csr_held_cells,
-  input count_t admission_csr_held_entries,
-  input queue_id_t admission_csr_max_queue,
-  input count_t admission_csr_max_key,
-  input count_t [NUM_QUEUES-1:0] queue_length,
+    // STATUS
+    input count_t buffer_free_cells,
+    input count_t queue_free_entries,
+    input count_t admission_csr_held_cells,
+    input count_t admission_csr_held_entries,
+    input queue_id_t admission_csr_max_queue,
+    input count_t admission_csr_max_key,
+    input count_t [NUM_QUEUES-1:0] queue_length,
 
-  // STATISTICS EVENTS
-  input logic [NUM_PORTS-1:0] ingress_csr_frame,
-  input logic [NUM_PORTS-1:0] ingress_csr_error_destination,
-  input logic [NUM_PORTS-1:0] ingress_csr_error_length,
-  input logic [NUM_PORTS-1:0] ingress_csr_error_keep,
-  input logic [NUM_PORTS-1:0] egress_csr_frame,
-  input logic admission_csr_drop_valid,
-  input class_id_t admission_csr_drop_class,
-  input port_map_t admission_csr_drop_copies,
-  input logic queue_admission_response_valid,
-  input logic queue_admission_response_done,
-  input queue_id_t queue_admission_response_queue
+    // STATISTICS EVENTS
+    input logic [NUM_PORTS-1:0] ingress_csr_frame,
+    input logic [NUM_PORTS-1:0] ingress_csr_error_destination,
+    input logic [NUM_PORTS-1:0] ingress_csr_error_length,
+    input logic [NUM_PORTS-1:0] ingress_csr_error_keep,
+    input logic [NUM_PORTS-1:0] egress_csr_frame,
+    input logic admission_csr_drop_valid,
+    input class_id_t admission_csr_drop_class,
+    input port_map_t admission_csr_drop_copies,
+    input logic queue_admission_response_valid,
+    input logic queue_admission_response_done,
+    input queue_id_t queue_admission_response_queue
 );
 
   localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
@@ -203,38 +203,38 @@ module mlw_csr
   logic [APB_DATA_W-1:0] statistics_port;
 
   mlw_csr_statistics #(
-    .NUM_PORTS  (NUM_PORTS),
-    .NUM_CLASSES(NUM_CLASSES),
-    .STATISTIC_W(APB_DATA_W)
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .STATISTIC_W(APB_DATA_W)
   ) u_statistics (
-    .clk                           (clk),
-    .rst_n                         (rst_n),
-    .ingress_csr_frame             (ingress_csr_frame),
-    .egress_csr_frame              (egress_csr_frame),
-    .ingress_csr_error_destination (ingress_csr_error_destination),
-    .ingress_csr_error_length      (ingress_csr_error_length),
-    .ingress_csr_error_keep        (ingress_csr_error_keep),
-    .admission_csr_drop_valid      (admission_csr_drop_valid),
-    .admission_csr_drop_class      (admission_csr_drop_class),
-    .admission_csr_drop_copies     (admission_csr_drop_copies),
-    .queue_admission_response_queue(queue_admission_response_queue),
-    .queue_admission_response_valid(queue_admission_response_valid),
-    .queue_admission_response_done (queue_admission_response_done),
-    .queue_length                  (queue_length),
-    .clear_drop                    (write_pending && access_decode.group == GROUP_DROP_COUNT),
-    .clear_pushout                 (write_pending && access_decode.group == GROUP_PUSHOUT_COUNT),
-    .clear_watermark               (write_pending && access_decode.group == GROUP_WATERMARK),
-    .clear_port                    (write_pending && access_decode.group == GROUP_PORT),
-    .clear_queue                   (access_queue),
-    .clear_port_index              (access_port),
-    .clear_kind                    (access_kind),
-    .read_queue                    (access_queue),
-    .read_port_index               (access_port),
-    .read_kind                     (access_kind),
-    .read_drop                     (statistics_drop),
-    .read_pushout                  (statistics_pushout),
-    .read_watermark                (statistics_watermark),
-    .read_port_statistic           (statistics_port)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .ingress_csr_frame             (ingress_csr_frame),
+      .egress_csr_frame              (egress_csr_frame),
+      .ingress_csr_error_destination (ingress_csr_error_destination),
+      .ingress_csr_error_length      (ingress_csr_error_length),
+      .ingress_csr_error_keep        (ingress_csr_error_keep),
+      .admission_csr_drop_valid      (admission_csr_drop_valid),
+      .admission_csr_drop_class      (admission_csr_drop_class),
+      .admission_csr_drop_copies     (admission_csr_drop_copies),
+      .queue_admission_response_queue(queue_admission_response_queue),
+      .queue_admission_response_valid(queue_admission_response_valid),
+      .queue_admission_response_done (queue_admission_response_done),
+      .queue_length                  (queue_length),
+      .clear_drop                    (write_pending && access_decode.group == GROUP_DROP_COUNT),
+      .clear_pushout                 (write_pending && access_decode.group == GROUP_PUSHOUT_COUNT),
+      .clear_watermark               (write_pending && access_decode.group == GROUP_WATERMARK),
+      .clear_port                    (write_pending && access_decode.group == GROUP_PORT),
+      .clear_queue                   (access_queue),
+      .clear_port_index              (access_port),
+      .clear_kind                    (access_kind),
+      .read_queue                    (access_queue),
+      .read_port_index               (access_port),
+      .read_kind                     (access_kind),
+      .read_drop                     (statistics_drop),
+      .read_pushout                  (statistics_pushout),
+      .read_watermark                (statistics_watermark),
+      .read_port_statistic           (statistics_port)
   );
 
   // READ MUX

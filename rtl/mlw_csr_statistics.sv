@@ -2,53 +2,53 @@
 module mlw_csr_statistics
   import mlw_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 16,
-  parameter int unsigned NUM_CLASSES = 8,
-  parameter int unsigned STATISTIC_W = APB_DATA_W,
-  localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES,
-  localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
-  localparam int unsigned PORT_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
-  localparam int unsigned QUEUE_BITS = PORT_BITS + CLASS_BITS,
-  localparam int unsigned PORT_STATISTICS = 5,
-  localparam int unsigned KIND_W = 3
+    parameter int unsigned NUM_PORTS = 16,
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned STATISTIC_W = APB_DATA_W,
+    localparam int unsigned NUM_QUEUES = NUM_PORTS * NUM_CLASSES,
+    localparam int unsigned CLASS_BITS = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
+    localparam int unsigned PORT_BITS = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    localparam int unsigned QUEUE_BITS = PORT_BITS + CLASS_BITS,
+    localparam int unsigned PORT_STATISTICS = 5,
+    localparam int unsigned KIND_W = 3
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // EVENTS
-  input logic [NUM_PORTS-1:0] ingress_csr_frame,
-  input logic [NUM_PORTS-1:0] egress_csr_frame,
-  input logic [NUM_PORTS-1:0] ingress_csr_error_destination,
-  input logic [NUM_PORTS-1:0] ingress_csr_error_length,
-  input logic [NUM_PORTS-1:0] ingress_csr_error_keep,
-  input logic admission_csr_drop_valid,
-  // verilator lint_off UNUSEDSIGNAL
-  // Full-size fields: a smaller build uses only their low bits.
-  input class_id_t admission_csr_drop_class,
-  input port_map_t admission_csr_drop_copies,
-  input queue_id_t queue_admission_response_queue,
-  // verilator lint_on UNUSEDSIGNAL
-  input logic queue_admission_response_valid,
-  input logic queue_admission_response_done,
-  input count_t [NUM_QUEUES-1:0] queue_length,
+    // EVENTS
+    input logic [NUM_PORTS-1:0] ingress_csr_frame,
+    input logic [NUM_PORTS-1:0] egress_csr_frame,
+    input logic [NUM_PORTS-1:0] ingress_csr_error_destination,
+    input logic [NUM_PORTS-1:0] ingress_csr_error_length,
+    input logic [NUM_PORTS-1:0] ingress_csr_error_keep,
+    input logic admission_csr_drop_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Full-size fields: a smaller build uses only their low bits.
+    input class_id_t admission_csr_drop_class,
+    input port_map_t admission_csr_drop_copies,
+    input queue_id_t queue_admission_response_queue,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic queue_admission_response_valid,
+    input logic queue_admission_response_done,
+    input count_t [NUM_QUEUES-1:0] queue_length,
 
-  // CLEAR
-  input logic clear_drop,
-  input logic clear_pushout,
-  input logic clear_watermark,
-  input logic clear_port,
-  input logic [QUEUE_BITS-1:0] clear_queue,
-  input logic [PORT_BITS-1:0] clear_port_index,
-  input logic [KIND_W-1:0] clear_kind,
+    // CLEAR
+    input logic clear_drop,
+    input logic clear_pushout,
+    input logic clear_watermark,
+    input logic clear_port,
+    input logic [QUEUE_BITS-1:0] clear_queue,
+    input logic [PORT_BITS-1:0] clear_port_index,
+    input logic [KIND_W-1:0] clear_kind,
 
-  // READ
-  input logic [QUEUE_BITS-1:0] read_queue,
-  input logic [PORT_BITS-1:0] read_port_index,
-  input logic [KIND_W-1:0] read_kind,
-  output logic [STATISTIC_W-1:0] read_drop,
-  output logic [STATISTIC_W-1:0] read_pushout,
-  output count_t read_watermark,
-  output logic [STATISTIC_W-1:0] read_port_statistic
+    // READ
+    input logic [QUEUE_BITS-1:0] read_queue,
+    input logic [PORT_BITS-1:0] read_port_index,
+    input logic [KIND_W-1:0] read_kind,
+    output logic [STATISTIC_W-1:0] read_drop,
+    output logic [STATISTIC_W-1:0] read_pushout,
+    output count_t read_watermark,
+    output logic [STATISTIC_W-1:0] read_port_statistic
 );
 
   typedef logic [STATISTIC_W-1:0] statistic_t;
@@ -208,13 +208,13 @@ module mlw_csr_statistics
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     for (genvar kind = 0; kind < PORT_STATISTICS; kind++) begin : g_kind
       mlw_stat_counter #(
-        .WIDTH(STATISTIC_W)
+          .WIDTH(STATISTIC_W)
       ) u_counter (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clear (port_clear[port][kind]),
-        .amount(port_event_p1[port][kind] && !port_clear[port][kind]),
-        .count (port_count[port][kind])
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (port_clear[port][kind]),
+          .amount(port_event_p1[port][kind] && !port_clear[port][kind]),
+          .count (port_count[port][kind])
       );
     end
   end

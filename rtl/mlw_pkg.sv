@@ -83,7 +83,7 @@ package mlw_pkg;
 
   // Entry RAM word and queue head: an entry and the frame it carries
   typedef struct packed {
-    entry_id_t entry;
+    entry_id_t   entry;
     frame_desc_t frame;
   } entry_desc_t;
 
@@ -102,8 +102,8 @@ package mlw_pkg;
   // Completed frame handed to the replicator
   typedef struct packed {
     frame_desc_t frame;
-    class_id_t class_id;
-    port_map_t copies;
+    class_id_t   class_id;
+    port_map_t   copies;
   } replicate_t;
 
   // ERROR KINDS

@@ -2,62 +2,62 @@
 module mlw_tas_csr
   import mlw_tas_pkg::*;
 #(
-  parameter int unsigned NUM_CLASSES = 8,
-  parameter int unsigned LIST_DEPTH = 64,
-  localparam int unsigned INDEX_W = $clog2(LIST_DEPTH),
-  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES)
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned LIST_DEPTH = 64,
+    localparam int unsigned INDEX_W = $clog2(LIST_DEPTH),
+    localparam int unsigned CLASS_W = $clog2(NUM_CLASSES)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB
-  input logic psel,
-  input logic penable,
-  input logic pwrite,
-  // verilator lint_off UNUSEDSIGNAL
-  // No register uses paddr[1:0].
-  input logic [APB_ADDR_W-1:0] paddr,
-  // verilator lint_on UNUSEDSIGNAL
-  input logic [APB_DATA_W-1:0] pwdata,
-  output logic [APB_DATA_W-1:0] prdata,
-  output logic pready,
-  output logic pslverr,
+    // APB
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    // No register uses paddr[1:0].
+    input logic [APB_ADDR_W-1:0] paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [APB_DATA_W-1:0] pwdata,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
 
-  // CONFIGURATION
-  output logic csr_gate_enable,
-  output logic csr_preemption_enable,
-  output gates_t csr_frame_preemption,
-  output interval_t csr_hold_advance,
-  output interval_t csr_release_advance,
-  output time_ns_t admin_base_time,
-  output interval_t admin_cycle_time,
-  output logic [LIST_LENGTH_W-1:0] admin_length,
-  output time_ns_t oper_base_time,
-  output interval_t oper_cycle_time,
-  output logic [LIST_LENGTH_W-1:0] oper_length,
-  output logic csr_schedule_change_start,
+    // CONFIGURATION
+    output logic csr_gate_enable,
+    output logic csr_preemption_enable,
+    output gates_t csr_frame_preemption,
+    output interval_t csr_hold_advance,
+    output interval_t csr_release_advance,
+    output time_ns_t admin_base_time,
+    output interval_t admin_cycle_time,
+    output logic [LIST_LENGTH_W-1:0] admin_length,
+    output time_ns_t oper_base_time,
+    output interval_t oper_cycle_time,
+    output logic [LIST_LENGTH_W-1:0] oper_length,
+    output logic csr_schedule_change_start,
 
-  // LISTS
-  output logic csr_lists_gates_write,
-  output logic csr_lists_interval_write,
-  output logic [INDEX_W-1:0] csr_lists_index,
-  output logic [APB_DATA_W-1:0] csr_lists_data,
-  input list_entry_t [LIST_DEPTH-1:0] admin_list,
-  input list_entry_t [LIST_DEPTH-1:0] oper_list,
+    // LISTS
+    output logic csr_lists_gates_write,
+    output logic csr_lists_interval_write,
+    output logic [INDEX_W-1:0] csr_lists_index,
+    output logic [APB_DATA_W-1:0] csr_lists_data,
+    input list_entry_t [LIST_DEPTH-1:0] admin_list,
+    input list_entry_t [LIST_DEPTH-1:0] oper_list,
 
-  // SCHEDULE STATUS
-  input logic schedule_lists_switch,
-  input logic schedule_csr_change_pending,
-  input logic schedule_csr_change_known,
-  input time_ns_t schedule_csr_change_time,
-  input logic schedule_csr_oper_valid,
-  input logic [INDEX_W-1:0] schedule_csr_entry,
-  input logic preempt_hold,
+    // SCHEDULE STATUS
+    input logic schedule_lists_switch,
+    input logic schedule_csr_change_pending,
+    input logic schedule_csr_change_known,
+    input time_ns_t schedule_csr_change_time,
+    input logic schedule_csr_oper_valid,
+    input logic [INDEX_W-1:0] schedule_csr_entry,
+    input logic preempt_hold,
 
-  // STATISTICS EVENTS
-  input logic [NUM_CLASSES-1:0] transmit_csr_frame,
-  input logic [NUM_CLASSES-1:0] transmit_csr_guard_wait,
-  input logic [NUM_CLASSES-1:0] transmit_csr_length_mismatch
+    // STATISTICS EVENTS
+    input logic [NUM_CLASSES-1:0] transmit_csr_frame,
+    input logic [NUM_CLASSES-1:0] transmit_csr_guard_wait,
+    input logic [NUM_CLASSES-1:0] transmit_csr_length_mismatch
 );
 
   localparam int unsigned WORD_W = 5;
@@ -169,8 +169,8 @@ module mlw_tas_csr
   assign change_pending = schedule_csr_change_pending && csr_gate_enable;
   assign oper_valid = schedule_csr_oper_valid && csr_gate_enable;
 
-  decode_t access_decode;
-  status_t access_status;
+  decode_t  access_decode;
+  status_t  access_status;
   time_ns_t change_time_held;
   time_ns_t change_time_shown;
 
@@ -240,13 +240,13 @@ module mlw_tas_csr
 
     for (genvar kind = 0; kind < STATISTICS; kind++) begin : g_kind
       mlw_stat_counter #(
-        .WIDTH(APB_DATA_W)
+          .WIDTH(APB_DATA_W)
       ) u_counter (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .clear (clears[kind]),
-        .amount(events[kind] && !clears[kind]),
-        .count (statistic[class_index][kind])
+          .clk   (clk),
+          .rst_n (rst_n),
+          .clear (clears[kind]),
+          .amount(events[kind] && !clears[kind]),
+          .count (statistic[class_index][kind])
       );
     end
   end
