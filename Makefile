@@ -111,6 +111,37 @@ formal:
 	    echo "FAIL    formal $$proof ($${status:-no status}, see $$work.log)"; exit 1; \
 	  fi' _
 
+# MODEL CHECKING
+# Each Murphi model in dv/murphi is compiled by rumur and must explore its whole state space with no
+# error within MODEL_TIMEOUT seconds. rumur fixes the verifier's thread count when it writes the C.
+MODELS := $(basename $(notdir $(wildcard dv/murphi/*.m)))
+MODEL_THREADS ?= 2
+MODEL_TIMEOUT ?= 300
+
+.PHONY: model
+
+model:
+	@command -v rumur > /dev/null || apt-get install -y rumur > /dev/null 2>&1 || sudo apt-get install -y rumur > /dev/null 2>&1 \
+	  || { echo "FAIL    model (rumur is not installed and apt-get could not install it)"; exit 1; }
+	@test -n "$(MODELS)" || { echo "FAIL    model (no models in dv/murphi/)"; exit 1; }
+	@mkdir -p $(BUILD)/murphi
+	@status=0; for name in $(MODELS); do \
+	  work=$(BUILD)/murphi/$$name; started=$$SECONDS; \
+	  if ! rumur --threads $(MODEL_THREADS) --output $$work.c dv/murphi/$$name.m > $$work.log 2>&1 \
+	    || ! cc -O2 -mcx16 -o $$work $$work.c -lpthread >> $$work.log 2>&1; then \
+	    echo "FAIL    model $$name (does not build, see $$work.log)"; status=1; continue; \
+	  fi; \
+	  timeout $(MODEL_TIMEOUT) $$work > $$work.log 2>&1; code=$$?; \
+	  states=$$(grep -o '^[[:space:]]*[0-9]* states, [0-9]* rules fired' $$work.log | tail -n 1 | sed 's/^[[:space:]]*//'); \
+	  if [ $$code -eq 124 ]; then \
+	    echo "FAIL    model $$name (not finished in $(MODEL_TIMEOUT) s, see $$work.log)"; status=1; \
+	  elif [ $$code -ne 0 ] || ! grep -q 'No error found' $$work.log || [ -z "$$states" ]; then \
+	    echo "FAIL    model $$name (see $$work.log)"; grep -A 3 'error trace for' $$work.log; status=1; \
+	  else \
+	    echo "PASS    model $$name ($$states, $$((SECONDS - started)) s)"; \
+	  fi; \
+	done; exit $$status
+
 # SYNTHESIS
 # Flow runs are long, so they run niced on at most FLOW_CORES cores, each step under a time limit.
 SYNTH_VARIANTS ?= v16 v8
