@@ -6,7 +6,7 @@ const
   SEQ_MOD : 8;
   SEQ_HALF : 4;
   MAX_LENGTH : 3;
-  AGES : 4;                 -- a copy in flight is at most 3 frames older than the newest
+  AGES : 3;                 -- a copy in flight is at most 2 frames older than the newest
   GHOST_AGES : 6;           -- copies in flight and the history window behind RecovSeqNum
 
 type
@@ -188,6 +188,9 @@ begin
   endif;
   if was_window & !passed[age] & !assumed[age] then
     assert outcome = PASS "the first copy of a number inside the window was discarded";
+  endif;
+  if algorithm = VECTOR & !take_any & age < recov_age & recov_age - age < history_length then
+    assert outcome = PASS "a number less than the history length ahead was discarded";
   endif;
   if algorithm = MATCH & !take_any & !passed[age] then
     assert outcome = PASS "match recovery discarded a first copy";
