@@ -19,6 +19,8 @@ type
   word_t : array [field_t] of count_t;
   apb_kind_t : enum { COUNTER_READ, COUNTER_CLEAR, CONTROL_RESTART };
   apb_phase_t : enum { IDLE, ACCESS, COMPLETE };
+  request_t : 0..2;                                -- none, a frame of stream 0 or of stream 1
+  start_t : 0..8;                                  -- none or one of the eight transfers below
 
 var
   -- recovery state of the observed stream, in flops
@@ -57,6 +59,7 @@ var
   -- ghost counters as the specification counts them
   spec_count : word_t;
   spec_resets : count_t;
+  spec_take_any : boolean;
 
 -- HELPERS
 
@@ -102,25 +105,26 @@ begin
 end;
 
 -- ONE CYCLE
--- request: a frame of request_stream is granted by the select stage, unless a read takes the slot
--- start: the setup cycle of an APB transfer of start_kind
+-- request: the frame that the select stage grants, unless a read takes the slot
+-- transfer: the APB transfer whose setup cycle this is. 1 and 2 read field 0 or 1 of stream 0,
+--   3 reads stream 1, 4 and 5 clear field 0 or 1 of stream 0, 6 clears stream 1, and 7 and 8
+--   are STREAM_CONTROL writes that restart stream 0 or stream 1.
 -- tick: this cycle is a tick cycle, in which a stream with TakeAny clear is due its timeout
 -- sequence: the sequence number of the observed stream's frame in the decide stage
 
-ruleset
-  request_valid : boolean; request_stream : stream_t;
-  start : boolean; start_kind : apb_kind_t; start_stream : stream_t; start_field : field_t;
-  tick : boolean; sequence : sequence_t
-do
+ruleset request : request_t; transfer : start_t; tick : boolean; sequence : sequence_t do
 rule "one clock cycle"
-  (request_valid | request_stream = OBSERVED) &
-  (start -> apb_phase = IDLE) &
-  (!start -> start_kind = COUNTER_READ & start_stream = OBSERVED & start_field = 0) &
-  ((start_kind = CONTROL_RESTART | start_stream = OTHER) -> start_field = 0) &
+  (transfer != 0 -> apb_phase = IDLE) &
   ((decide_valid & decide_stream = OBSERVED) | sequence = 0) &
   (!take_any | tick = false)
 ==>
 var
+  request_valid : boolean;
+  request_stream : stream_t;
+  start : boolean;
+  start_kind : apb_kind_t;
+  start_stream : stream_t;
+  start_field : field_t;
   clear_now : boolean;
   restart_now : boolean;
   write_valid : boolean;
@@ -135,6 +139,12 @@ var
   next_event_word : word_t;
   next_event_amount : word_t;
 begin
+  request_valid := request != 0;
+  request_stream := (request = 2) ? OTHER : OBSERVED;
+  start := transfer != 0;
+  start_kind := (transfer >= 7) ? CONTROL_RESTART : ((transfer >= 4) ? COUNTER_CLEAR : COUNTER_READ);
+  start_stream := (transfer = 3 | transfer = 6 | transfer = 8) ? OTHER : OBSERVED;
+  start_field := (transfer = 2 | transfer = 5) ? 1 : 0;
   clear_now := apb_phase = COMPLETE & apb_kind = COUNTER_CLEAR;
   restart_now := apb_phase = COMPLETE & apb_kind = CONTROL_RESTART;
 
@@ -204,12 +214,21 @@ begin
     resets := add(resets, 1);
     resets_pending := false;
   endif;
+  -- as the specification words it: a restart counts no reset, and a pass wins over a timeout
+  if tick & !spec_take_any & !passes & !(restart_now & apb_stream = OBSERVED) then
+    spec_resets := add(spec_resets, 1);
+  endif;
+  if restart_now & apb_stream = OBSERVED | tick & !spec_take_any & !passes then
+    spec_take_any := true;
+  elsif passes then
+    spec_take_any := false;
+  endif;
+
   if restart_now & apb_stream = OBSERVED then
     take_any := true;
   elsif tick & !passes then
     take_any := true;
     resets_pending := true;
-    spec_resets := add(spec_resets, 1);
   elsif passes then
     take_any := false;
     recov_seq_num := sequence;
@@ -297,6 +316,7 @@ begin
   resets := 0;
   resets_pending := false;
   spec_resets := 0;
+  spec_take_any := true;
   for field : field_t do
     ram[field] := 0;
     cleared[field] := false;
@@ -315,6 +335,9 @@ invariant "every counter reads as the specification counts it"
   forall field : field_t do
     (cleared[field] ? 0 : ram[field]) = spec_count[field]
   endforall;
+
+invariant "TakeAny follows the same-cycle rules"
+  take_any = spec_take_any;
 
 invariant "RESETS counts every timeout once"
   add(resets, resets_pending ? 1 : 0) = spec_resets;
