@@ -942,6 +942,42 @@ state before the reset. If it passes, the timer is reloaded and no reset is take
 discarded, the reset follows its update. Frames decided on a tagless or discarded outcome do not
 reload the timer.
 
+Recovery rules
+~~~~~~~~~~~~~~
+
+The rules above fix every decision. The following consequences hold for a stream whose member
+streams deliver copies with loss, duplication and reordering, as long as no copy arrives 32,768
+or more numbers away from RecovSeqNum. Software and tests may rely on them.
+
+* Between two recovery resets, vector recovery passes every sequence number at most once. A copy
+  older than the history is a rogue, whether or not its number passed.
+* The first copy of a number inside the history (RecovSeqNum - L + 1 to RecovSeqNum) always
+  passes under vector recovery, and so does the first copy of a number up to L - 1 ahead of it.
+  The one exception is a number whose position was added by a STREAM_CONTROL write that
+  lengthened the history. Such a position counts as seen, because the stream cannot know whether
+  its number passed, and a duplicate that passes is worse than a frame that is lost.
+* Match recovery discards a copy only when it repeats RecovSeqNum. A late copy of an older number
+  passes again once another number has passed, so match recovery suits member streams that keep
+  their order.
+* A recovery reset forgets what passed. The first frame after it passes on TakeAny even if it is a
+  late copy, and newer numbers then pass on delta > 0 even if they passed before the reset.
+* LOST counts a number when its history position leaves the history with a zero bit, that is,
+  when the number did not pass since the last recovery reset and its position was not added by a
+  longer history. After a reset this counts the positions older than the first frame, and also
+  every number newer than that frame that passed before the reset and whose later copies were all
+  lost. LOST can therefore read more than L - 1 above the numbers really missing when the first
+  frame after a reset is a late copy. For example, with L = 3 the numbers 1, 0 and 3 pass, a
+  timeout resets the stream, and then 2, 4 and 6 arrive. 2 passes on TakeAny, 4 adds 2 to LOST
+  (positions 1 and 0) and 6 adds 1 (number 3), so LOST grows by 3 although every number from 0 to
+  4 passed once.
+* A STREAM_CONTROL write that shortens the history drops the positions at and above the new
+  length without counting them in LOST.
+* Once L or more consecutive numbers are lost on every member stream, every later frame is a
+  rogue, because its delta is L or more. Rogues do not reload the timer, so the reset timeout
+  restarts the stream T ticks after its last pass. With the timeout off, the stream passes
+  nothing more until a STREAM_CONTROL write restarts recovery or the block is reset.
+* Numbers wrap from 65,535 to 0 with no special case, because delta is taken modulo 65,536.
+
 Decision timing
 ---------------
 

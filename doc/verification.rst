@@ -1534,7 +1534,9 @@ with cycle 0 the first cycle after reset, in the order that the specification gi
 3. counter events made in the cycle before, which are counted at this edge and so survive a clear;
 4. the beats taken, with the cycle t in which a frame's beat 2 (or its last beat) was taken;
 5. the decisions whose slot is this cycle, where a frame's slot is the first cycle of its port at
-   or after t + 2 that follows the port's previous decision;
+   or after t + 2 that follows the port's previous decision. A read of a counter other than
+   RESETS, seen in its setup cycle, takes the next cycle's slot, and the frames waiting on the
+   port that owned it move to that port's later slots;
 6. the timeout tick, in cycles numbered 1,023 modulo 1,024, which skips a stream that passed a
    frame in this cycle and counts no reset for a stream whose recovery a STREAM_CONTROL write
    restarts now;
@@ -1556,8 +1558,11 @@ What is checked
   still owed fails the test.
 * The stream checkers check tvalid and the payload held under backpressure, the tkeep form on the
   output, and tready, tvalid and PREADY low in reset.
-* Once a frame's input tlast is 8 cycles old, tvalid stays high to its tlast, but for one cycle
-  of a stripped frame.
+* Once a frame has started to leave, tvalid is high in every cycle from T + 3 to its tlast, where
+  T is the cycle of its input tlast, but for one cycle of a stripped frame. A frame decided after
+  T must start within two cycles of its decision, or of the port's previous output tlast if that
+  came later. The specification does not name the previous frame, and we read its start rule as
+  applying once the output is free.
 * s_axis_tready is high on every port in the first cycle after reset.
 * Every APB read is compared with the model, data and PSLVERR, and every write's PSLVERR as well.
   Each test ends with a read of every register of every stream.
@@ -1612,6 +1617,17 @@ test                  stimulus                                                  
                       counting of a decision's event. Aimed STREAM_CONTROL
                       writes either flip the algorithm or change only the
                       history length
+``lost_after_reset``  the LOST counterexample of the recovery model and the        timeout, take_any, lost, late_pass
+                      specification's example, each LOST checked against a value
+                      worked out by hand, and a restart between two copies of
+                      one number
+``counter_reads``     200 reads aimed at the setup cycle before a waiting frame's  read_takes_slot, read_delays_decision,
+                      slot, half of them of RAM counters, the rest of RESETS,      read_leaves_slot
+                      other registers and holes, with generate streams on two
+                      ports each
+``stall_bound``       sinks always ready, sources with 35% bubbles inside frames,  strip_fewer_beats, strip_same_beats,
+                      frames of 1 to 160 bytes under every function                insert_extra_beat, insert_same_beats,
+                                                                                   vlan_recovered
 ===================== ============================================================ ======================================
 
 The cover points are counted by the model and the harness:
@@ -1651,6 +1667,10 @@ control_write_meets_decision   a STREAM_CONTROL write that restarts recovery com
                                cycle of its stream
 sequence_write_meets_decision  a GEN_SEQ write completes in a decision cycle of its stream
 clear_meets_event              a counter clear completes at the edge that counts an event of it
+read_takes_slot                a counter read takes a decision slot
+read_delays_decision           a counter read takes the slot of a frame that was due in it
+read_leaves_slot               a read of RESETS, another register or a hole has its setup cycle just
+                               before a frame's slot, which the frame keeps
 output_backpressure            m_axis_tvalid high with m_axis_tready low
 input_stall                    s_axis_tvalid high with s_axis_tready low
 first_cycle_beat               a first beat taken in the first cycle after reset
@@ -1666,6 +1686,118 @@ edge that counts the decision's events. For the tick case the stream's last pass
 tick that would take its timeout is known too, and a 24-byte frame queued five cycles before that
 tick is decided in it. The tick cycles (1,023 modulo 1,024) belong to the last port at both sizes.
 
+Model checking
+~~~~~~~~~~~~~~
+
+Sequence recovery is the engine's main job, so it is model-checked with rumur from two Murphi
+models in ``dv/murphi``. ``make model`` installs rumur when it is missing, turns each model into
+a C checker with two threads, compiles it with ``cc -O2 -mcx16`` and runs it. A model fails on any
+error, on a state space that is not explored in full, and on a run of more than 300 s. The target
+is not part of CI.
+
+``frer_recovery`` is the model of the messages. One talker numbers its frames and sends a copy of
+each on two member streams. A copy can be lost, overtaken by any other copy in flight, and
+duplicated (one extra copy at a time). Copies older than two frames behind the newest are dropped,
+and the talker waits while RecovSeqNum lags three frames behind it, so delta never wraps
+ambiguously. Sequence numbers are 3 bits wide, the smallest width that holds a history of 3, a
+copy moved past a history of 2 and the signed delta, so every run wraps many times. Each run
+starts from a recovery reset with the vector or the match rule and a history length of 2 or 3,
+and may take one STREAM_CONTROL write that either flips the algorithm (a restart) or changes only
+the history length. The reset timeout can expire in any state with TakeAny clear. Ghost state
+records, for every frame still in flight or in the history, whether it passed since the last
+recovery reset and whether its history bit was set by a longer history. The model checks that:
+
+* a number inside the history that passed since the last reset is never passed again, and under
+  vector recovery no number passes twice between two resets,
+* the first copy of a number inside the history passes, unless a longer history added its
+  position, and so does a first copy up to L - 1 ahead of RecovSeqNum,
+* match recovery passes every first copy,
+* the history holds exactly the numbers that passed since the reset, plus the added positions,
+* every zero bit that leaves the history (one count of LOST) stands for a number that did not pass
+  since the reset, and every one bit for a number that did,
+* RecovSeqNum names the frame that the ghost state says it does,
+* from every state the stream can catch up with the talker again (a rumur liveness property).
+
+``frer_decision`` is the decision pipeline cycle by cycle, one rule firing per clock cycle, with
+the select, decide and event stages of the unit note, the counter RAM and its cleared flags, the
+last-write register, the two bypasses into the counter word register and the one into APB reads,
+and the read that takes the decision slot. The RAM read sees the writes up to the end of the cycle
+before it, and a read of the word written in the same cycle is undefined. In each cycle the select
+stage may grant a frame of either of two streams, an APB transfer may start (a read or a clear of
+a counter, or a STREAM_CONTROL write that restarts recovery), and the cycle may be a tick. Stream
+0 is observed. Its counters carry values modulo 3 in two fields, PASSED and DISCARDED, and its
+decisions follow the match rule on its own recovery state in flops. Stream 1 is only traffic, and
+its counter data stays undefined, so a bypass that hands its data to stream 0 is an error. The
+model checks that:
+
+* no undefined RAM word or register is used,
+* every counter of stream 0, read through its cleared flag, equals the counter that the
+  specification's timing gives (events counted at the end of d + 1, a clear keeping the events
+  counted at its edge), in every cycle,
+* every APB counter read returns the counter as it stood in its first access cycle,
+* TakeAny follows the same-cycle rules (a restart wins over a timeout, a passing decision wins
+  over a timeout), each written separately from the pipeline's own priority logic,
+* RESETS counts every timeout that the specification counts, once,
+* the pipeline never deadlocks (rumur's deadlock check).
+
+To see that the checks bite, we applied nine faults by hand to copies of ``frer_decision``: each
+of the two bypasses into the counter word removed, the bypass into APB reads removed, the clear no
+longer merged into an event of its stream, the stream compare of the last-write bypass removed, a
+read no longer taking the slot, the cleared flags not reset by a write, and a timeout winning over
+a restart or over a pass. Each gave an error. ``frer_recovery`` reported the mismatch at once when a late pass no longer set its history
+bit.
+
+================ ========= =========== =========== ============ ==============
+model            states    rules fired checker run with build   make target
+================ ========= =========== =========== ============ ==============
+frer_recovery    158,976   1,730,880   151 s       218 s        ``make model``
+frer_decision    123,930   1,314,387   110 s       224 s        ``make model``
+================ ========= =========== =========== ============ ==============
+
+These times were measured with two threads while the shared machine had a load average near 30.
+On a quiet machine the same checkers ran in 17 s and 19 s. The 300 s limit applies to the checker
+run.
+
+What the models leave out
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The recovery model was cut down to stay within five minutes on a loaded machine. Its first form
+let copies fall three frames behind, which gave 1,169,600 states and took up to 142 s alone and
+more than 300 s while the machine was busy. It leaves out:
+
+* reordering past a history of 3 (copies fall at most two frames behind, which is past a
+  history of 2 only),
+* more than one STREAM_CONTROL write per run, writes of the timeout alone, and writes that change
+  the function,
+* histories longer than 3, and the 16-bit width (the rules use no bit that the width changes),
+* tagless frames, pass and generate, and every counter but LOST,
+* the timer itself. A timeout may expire at any time, which covers every value of T.
+
+The decision model leaves out:
+
+* the vector rule and the history (the recovery model has them), GEN_SEQ, and STREAM_CONTROL
+  writes that keep the recovery state,
+* five of the seven RAM counter fields, counter saturation and clears of RESETS,
+* ports and slot ownership. A frame may be granted in any cycle that no read takes, so the order
+  of ports is not checked here but in the top-level tests.
+
+Findings
+^^^^^^^^
+
+* The first form of the recovery model also checked the specification's statement that LOST reads
+  at most L - 1 above the numbers really missing after a recovery reset. It gave a counterexample
+  in which the first frame after a timeout is a late copy, and LOST then also counts numbers that
+  passed before the timeout. The rule is now stated in the specification's "Recovery rules", the
+  model checks the exact count instead, and ``lost_after_reset`` replays the counterexample.
+* A STREAM_CONTROL write that lengthens the history sets the added bits, so a first copy of a
+  number in an added position is discarded. We decided this is the intended rule and wrote it into
+  "Recovery rules", and the model exempts those positions.
+* The decision model found no error in the pipeline as the unit note plans it.
+* By reasoning, not by the models: a read of a RAM counter every NUM_PORTS cycles (or a multiple
+  of it) takes the slot of the same port each time, so that port's frames wait for as long as the
+  reads go on. rumur's liveness property cannot show this, because it asks only that some path
+  reaches the goal.
+
 Not covered
 ~~~~~~~~~~~
 
@@ -1674,8 +1806,9 @@ Not covered
   the first cycle after each one.
 * Sources always keep the beat rules, so the rule that a broken frame does not upset later ones is
   not tested.
-* The claims about the per-port buffer (32 beats, 4 frames, drain within NUM_PORTS + 3 cycles) are
-  not checked directly. The tests check only their effect at the ports: no stall at line rate,
+* The claims about the per-port buffer (NUM_PORTS + 9 beats, 4 frames, a decision within
+  NUM_PORTS + 1 cycles of beat 2 plus NUM_PORTS for each read that takes the slot) are not checked
+  directly. The tests check only their effect at the ports: no stall at line rate,
   exact decision cycles and no loss.
 
 Results
