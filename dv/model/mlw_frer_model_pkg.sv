@@ -256,10 +256,14 @@ package mlw_frer_model_pkg;
 
     // DECISION SLOTS
     // The first cycle of the port at or after t + 2 that follows the port's previous decision
-    function longint predict_slot(int port, longint trigger_cycle);
+    function longint next_slot(int port, longint trigger_cycle, longint previous);
       longint earliest = trigger_cycle + DECISION_DELAY;
-      if (earliest <= last_decision[port]) earliest = last_decision[port] + 1;
+      if (earliest <= previous) earliest = previous + 1;
       return earliest + longint'((port - int'(earliest % num_ports) + num_ports) % num_ports);
+    endfunction
+
+    function longint predict_slot(int port, longint trigger_cycle);
+      return next_slot(port, trigger_cycle, last_decision[port]);
     endfunction
 
     function longint decision_slot(int port, longint trigger_cycle);
@@ -482,6 +486,14 @@ package mlw_frer_model_pkg;
       int s;
       int offset;
       return stream_register(addr & 'hFFFC, s, offset) && offset >= REG_COUNTER_BASE;
+    endfunction
+
+    // A read of a counter other than RESETS takes the decision slot after its setup cycle
+    function bit takes_slot(int addr);
+      int s;
+      int offset;
+      return is_counter(addr) && stream_register(addr & 'hFFFC, s, offset) &&
+          offset != REG_COUNTER_BASE + 4 * int'(COUNT_RESETS);
     endfunction
 
     function bit is_control(int addr);

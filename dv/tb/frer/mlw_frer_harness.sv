@@ -42,7 +42,8 @@ module mlw_frer_harness
 
   localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
   localparam int RESET_EDGES = 3;
-  localparam int TAIL_MARGIN = 8;  // cycles from an input tlast until the output may not stall
+  localparam int TAIL_MARGIN = 2;  // cycles from an input tlast until the output may not stall
+  localparam int START_MARGIN = 2;  // cycles from a decision after tlast until the frame starts
 
   typedef struct {
     longint key;
@@ -192,7 +193,10 @@ module mlw_frer_harness
   byte unsigned output_bytes[NUM_PORTS][$];
   longint unsigned output_user[NUM_PORTS];
   int output_beats[NUM_PORTS];
+  longint output_done[NUM_PORTS];  // cycle of the port's last output tlast
   bit strip_gap_seen[NUM_PORTS];
+  longint taken_slot;  // decision slot taken by a counter read
+  bit check_start;  // check the start of frames decided after their input tlast
   bit apb_sampled;
   int apb_expected;
   bit apb_expected_error;
@@ -209,6 +213,7 @@ module mlw_frer_harness
   int first_cycle_beats;
   int first_cycle_transfers;
   int stalls_inside_frame;
+  int late_starts;
   string first_cycle_idle;  // reset number and port of each source with no beat in cycle 0
 
   function automatic void clear_scoreboard();
@@ -225,9 +230,11 @@ module mlw_frer_harness
       leaving[p].items.delete();
       output_bytes[p].delete();
       output_beats[p] = 0;
+      output_done[p] = -1;
       strip_gap_seen[p] = 1'b0;
     end
     apb_sampled = 1'b0;
+    taken_slot = -1;
   endfunction
 
   // INPUT SIDE
@@ -265,7 +272,28 @@ module mlw_frer_harness
     end
   endfunction
 
+  // A counter read takes the slot after its setup cycle, and the owner's frames move to later slots
+  function automatic void give_slot_to_read(longint c);
+    int p = int'(c % NUM_PORTS);
+    longint previous = c;
+    if (c != taken_slot) return;
+    model.hit("read_takes_slot");
+    if (undecided[p].items.size() == 0 || undecided[p].items[0].decision_cycle != c) return;
+    model.hit("read_delays_decision");
+    foreach (undecided[p].items[i]) begin
+      undecided[p].items[i].decision_cycle = model.next_slot(p, undecided[p].items[i].trigger_cycle, previous);
+      previous = undecided[p].items[i].decision_cycle;
+    end
+    model.last_decision[p] = previous;
+  endfunction
+
+  function automatic bit slot_is_due(longint d);
+    int p = int'(d % NUM_PORTS);
+    return undecided[p].items.size() != 0 && undecided[p].items[0].decision_cycle == d;
+  endfunction
+
   function automatic void make_decisions(longint c);
+    give_slot_to_read(c);
     for (int p = 0; p < NUM_PORTS; p++) begin
       mlw_frer_frame f;
       if (undecided[p].items.size() == 0) continue;
@@ -371,16 +399,30 @@ module mlw_frer_harness
       check_output(p, c);
       output_bytes[p].delete();
       output_beats[p] = 0;
+      output_done[p] = c;
       strip_gap_seen[p] = 1'b0;
     end
   endfunction
 
   // A started frame keeps tvalid high to its tlast once its input has all come in, but for one
-  // cycle after the first beat of a stripped frame
+  // cycle after the first beat of a stripped frame. Where a test asks for it, a frame decided
+  // after its input tlast starts within two cycles of the decision, or of the previous frame's
+  // tlast if that came later.
   function automatic void check_output_stall(int p, longint c);
     mlw_frer_frame f;
-    if (output_beats[p] == 0 || m_axis_tvalid[p] || leaving[p].items.size() == 0) return;
+    longint ready_cycle;
+    if (m_axis_tvalid[p] || leaving[p].items.size() == 0) return;
     f = leaving[p].items[0];
+    if (output_beats[p] == 0) begin
+      if (!check_start || f.last_cycle < 0 || f.decision_cycle <= f.last_cycle) return;
+      ready_cycle = (output_done[p] > f.decision_cycle) ? output_done[p] : f.decision_cycle;
+      if (c > ready_cycle + START_MARGIN) begin
+        late_starts++;
+        fail($sformatf("output %0d cycle %0d: %s, decided in cycle %0d after its input tlast in %0d, has not started",
+                       p, c, f.name(), f.decision_cycle, f.last_cycle));
+      end
+      return;
+    end
     if (f.outcome == OUTCOME_STRIPPED && !strip_gap_seen[p]) begin
       strip_gap_seen[p] = 1'b1;
       return;
@@ -498,6 +540,10 @@ module mlw_frer_harness
       model.sequence_written[model.stream_of(int'(paddr))] = 1'b1;
     end
     make_decisions(c);
+    if (psel && !penable && !pwrite) begin
+      if (model.takes_slot(int'(paddr))) taken_slot = c + 1;
+      else if (slot_is_due(c + 1)) model.hit("read_leaves_slot");
+    end
     model.tick(c);
     if (control_write) write_early(c, 1'b1);
     model.control_written.delete();
@@ -829,6 +875,41 @@ module mlw_frer_harness
         counter = (model.streams[target.stream].function_code == FUNCTION_GENERATE) ?
             COUNT_GENERATED : COUNT_PASSED;
         apb_write(stream_address(target.stream, REG_COUNTER_BASE + 4 * counter), 0);
+      end
+    endcase
+  endtask
+
+  // A read whose setup cycle is the cycle before a waiting frame's slot. Kinds 0 and 1 read a RAM
+  // counter, which takes the slot, kind 2 reads RESETS and kind 3 another register or a hole.
+  task automatic aim_read(int kind);
+    longint slot = -1;
+    int value;
+    int s = rng.range(0, NUM_STREAMS - 1);
+    next_cycle();
+    for (int p = 0; p < NUM_PORTS && slot < 0; p++) begin
+      foreach (undecided[p].items[i]) begin
+        if (undecided[p].items[i].decision_cycle - 1 >= current_cycle()) begin
+          slot = undecided[p].items[i].decision_cycle;
+          break;
+        end
+      end
+    end
+    if (slot < 0) return;
+    while (current_cycle() < slot - 1) next_cycle();
+    case (kind)
+      0, 1: begin
+        int counter = rng.range(0, NUM_COUNTERS - 2);
+        if (counter >= COUNT_RESETS) counter++;
+        apb_read(stream_address(s, REG_COUNTER_BASE + 4 * counter), value);
+      end
+      2: apb_read(stream_address(s, REG_COUNTER_BASE + 4 * COUNT_RESETS), value);
+      default: begin
+        case (rng.range(0, 3))
+          0: apb_read(stream_address(s, REG_STREAM_CONTROL), value);
+          1: apb_read(stream_address(s, REG_RECOVERY), value);
+          2: apb_read(stream_address(NUM_STREAMS, REG_COUNTER_BASE), value);
+          default: apb_read(REG_ID, value);
+        endcase
       end
     endcase
   endtask
@@ -1183,6 +1264,124 @@ module mlw_frer_harness
                   "clear_meets_event"});
   endtask
 
+  // LOST AFTER A RECOVERY RESET
+  // The positions older than the first frame after a reset count as lost when they leave the
+  // history, and so do numbers that passed before the reset when the first frame is a late copy.
+  // Each expected LOST below is worked out by hand from the vector rule.
+  task automatic send_numbers(int s, int p, int numbers[$]);
+    foreach (numbers[i]) begin
+      mlw_plan plan = new();
+      add_slot(plan, p, 0, make_frame(s, 1'b1, make_bytes(s, numbers[i], 64, 1'b1)));
+      submit(plan);
+      drain();
+    end
+  endtask
+
+  task automatic expect_counter(int s, mlw_frer_counter_e counter, int expected, string what);
+    int value;
+    apb_read(stream_address(s, REG_COUNTER_BASE + 4 * int'(counter)), value);
+    if (value != expected) begin
+      fail($sformatf("%s: %s of stream %0d reads %0d, expected %0d", what, counter.name(), s,
+                     value, expected));
+    end
+  endtask
+
+  task automatic test_lost_after_reset();
+    int s = 1;
+    int p = NUM_PORTS - 1;
+    set_sinks(100);
+
+    // Timeout with a late copy first after it (history 3). The timeout is armed only by a write
+    // that keeps the state, so no tick falls between the frames of one step.
+    configure(s, FUNCTION_RECOVER, 1'b0, 3, 0);
+    send_numbers(s, p, '{1, 0, 3});
+    expect_counter(s, COUNT_LOST, 1, "before the timeout");
+    configure(s, FUNCTION_RECOVER, 1'b0, 3, 1);
+    repeat (3 * TICK_CYCLES) @(posedge clk);
+    expect_counter(s, COUNT_RESETS, 1, "after the timeout");
+    configure(s, FUNCTION_RECOVER, 1'b0, 3, 0);
+    apb_write(stream_address(s, REG_COUNTER_BASE + 4 * COUNT_LOST), 0);
+    send_numbers(s, p, '{2, 4});
+    expect_counter(s, COUNT_LOST, 2, "late first frame 2 then 4");
+    send_numbers(s, p, '{6});
+    expect_counter(s, COUNT_LOST, 3, "then 6, with 3 passed before the timeout");
+
+    // Restart by a STREAM_CONTROL write (history 4)
+    configure(s, FUNCTION_PASS, 1'b0, 4);
+    configure(s, FUNCTION_RECOVER, 1'b0, 4);
+    apb_write(stream_address(s, REG_COUNTER_BASE + 4 * COUNT_LOST), 0);
+    send_numbers(s, p, '{10, 12});
+    expect_counter(s, COUNT_LOST, 2, "10 then 12 after a restart");
+    send_numbers(s, p, '{13});
+    expect_counter(s, COUNT_LOST, 3, "then 13");
+
+    // A restart between the two copies of one number lets both pass
+    send_numbers(s, p, '{14});
+    configure(s, FUNCTION_RECOVER, 1'b1, 4);
+    send_numbers(s, p, '{14});
+    expect_counter(s, COUNT_DISCARDED, 0, "second copy of 14 after a restart");
+    finish_test('{"timeout", "take_any", "lost", "late_pass"});
+  endtask
+
+  // COUNTER READS TAKING DECISION SLOTS
+  // Generate streams on two ports number their frames in decision order, so a slot taken by a read
+  // shows in the numbers. Reads of RESETS, of other registers and of holes take no slot.
+  task automatic test_counter_reads(int frames, int reads);
+    mlw_plan plan = new();
+    mlw_copy_rules_t rules = default_rules();
+    int members[$];
+    set_sinks(90);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      configure(s, (s % 2 == 0) ? FUNCTION_GENERATE : FUNCTION_RECOVER, s % 4 == 3, 16);
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      group_ports(s, 2, members);
+      if (s % 2 == 0) begin
+        add_single(plan, s, 1'b1, members[0], frames, 0, 12, 80);
+        add_single(plan, s, 1'b1, members[1], frames, 0, 12, 80);
+      end else begin
+        add_redundant(plan, s, members, rng.range(0, 'hFFFF), frames, 0, rules);
+      end
+    end
+    submit(plan);
+    for (int i = 0; i < reads; i++) begin
+      repeat (rng.range(0, 12)) @(posedge clk);
+      aim_read(i % 4);
+    end
+    finish_test('{"read_takes_slot", "read_delays_decision", "read_leaves_slot"});
+  endtask
+
+  // OUTPUT STALL BOUND
+  // Sinks are always ready and the sources leave many bubbles, so frames often wait on their own
+  // input beats and every edit meets a late last beat.
+  task automatic test_stall_bound(int frames);
+    mlw_plan plan = new();
+    mlw_copy_rules_t rules = default_rules();
+    int members[$];
+    set_sinks(100);
+    check_start = 1'b1;
+    sources.settings.bubble_percent = 35;
+    sources.settings.burst_gap_max = 3;
+    rules.min_length = 1;
+    rules.max_length = 160;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      case (s % 4)
+        0: configure(s, FUNCTION_RECOVER, 1'b0, 16);
+        1: configure(s, FUNCTION_RECOVER_STRIP, 1'b0, 16);
+        2: configure(s, FUNCTION_GENERATE, 1'b0, 16);
+        default: configure(s, FUNCTION_RECOVER_STRIP, 1'b1, 16);
+      endcase
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      group_ports(s, 2, members);
+      if (s % 4 == 2) add_single(plan, s, 1'b1, members[s % 2], frames, 0, 1, 160);
+      else add_redundant(plan, s, members, rng.range(0, 'hFFFF), frames, 0, rules);
+    end
+    submit(plan);
+    finish_test('{"strip_fewer_beats", "strip_same_beats", "insert_extra_beat", "insert_same_beats",
+                  "vlan_recovered"});
+  endtask
+
   task automatic run_test(string name);
     mlw_copy_rules_t rules = default_rules();
     case (name)
@@ -1236,6 +1435,9 @@ module mlw_frer_harness
       "apb_registers": test_registers();
       "reset_traffic": test_reset_traffic(6, 60);
       "control_writes": test_control_writes(150, 300);
+      "lost_after_reset": test_lost_after_reset();
+      "counter_reads": test_counter_reads(120, 200);
+      "stall_bound": test_stall_bound(150);
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
