@@ -1,7 +1,5 @@
--- Decision pipeline of the replication engine, cycle by cycle, with its counter RAM
-
--- Every firing of the rule is one clock cycle. Stream 0 is observed: its counters carry values,
--- kept modulo 3, and two fields (PASSED and DISCARDED) stand for the seven of the RAM word.
+-- Every firing of the rule is one clock cycle. Stream 0 is observed. Its counters carry values
+-- modulo 3, and two fields (PASSED and DISCARDED) stand for the seven of the RAM word.
 -- Stream 1 is only traffic. Its RAM word and registers stay undefined, so a bypass that picks
 -- its data for stream 0 reads an undefined value, which rumur reports as an error.
 const

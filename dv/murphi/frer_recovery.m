@@ -1,7 +1,5 @@
--- Sequence recovery of one stream fed by two member streams
-
 -- The sequence number is cut to three bits, the smallest width at which a history of 3, a copy
--- moved past it and the signed delta all fit without the wrap becoming ambiguous.
+-- moved past a history of 2 and the signed delta all fit without the wrap becoming ambiguous.
 const
   SEQ_MOD : 8;
   SEQ_HALF : 4;
