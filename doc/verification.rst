@@ -1817,14 +1817,12 @@ Results
 ~~~~~~~
 
 On the RTL with the beat and counter RAMs and the shared APB stage, we ran ``make test
-DIR=dv/tb/frer`` with the start check of ``stall_bound`` applied in every test. 10 of the 28 tests
-passed: ``burst_full_rate``, ``generate``, ``line_rate``, ``line_rate_short`` and
-``reset_timeout`` on V16, ``generate``, ``line_rate`` and ``stall_bound`` on the small build, and
-``lost_after_reset`` on both. The other 18 failed first on that start check, so their later checks
-did not run in it. The tests that passed checked the output stall bound of T + 3 throughout.
-No passing test read a RAM counter while frames were waiting, because ``counter_reads`` and
-``control_writes`` failed first on the start check, so the slot rule for reads is not yet shown to
-match the block. The check has since been kept to ``stall_bound``.
+DIR=dv/tb/frer`` twice. In the first run the start check of ``stall_bound`` was applied in every
+test, and 18 of the 28 tests failed first on it, always with the frame still waiting at decision
++ 3 and the output free. With the check kept to ``stall_bound``, 27 tests passed and
+``v16_stall_bound`` failed on it (a known failure). That run includes the output stall bound of
+T + 3 in every test and the slot rule for counter reads in ``counter_reads`` and
+``control_writes``.
 
 The run before the RAM change is described below. We ran ``make test DIR=tb/frer`` on the RTL of the engine's revised specification (VLAN tags, take
 tagless, history 2 to 32). All 22 tests passed. In the run before it, every test passed its model
