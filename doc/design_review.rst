@@ -475,7 +475,9 @@ The reviewer also recomputed the budgets, and they hold:
        bits older than its first frame leave the history as zeros.
      - minor
      - None. The rule follows the shift of the sequence history in IEEE 802.1CB, and the
-       specification states that LOST can read up to L - 1 too high after each recovery reset.
+       specification states which numbers LOST counts after a recovery reset. Up to L - 1 are
+       positions older than the first frame, and a late first frame adds the newer numbers that
+       passed before the reset.
      - Unit test frer_vector (the example of L = 4)
    * - 41
      - The timeout of a stream whose timer was loaded with 0 is set to 5 by a write that keeps the
@@ -621,8 +623,11 @@ change. No independent reviewer has read this part yet, so the rows are the desi
        waits for a free cycle.
      - hang
      - The read takes the RAM port and the select stage grants nothing, so the cycle after the setup
-       cycle has no decision. The specification states the lost slot.
-     - Unit test frer_collisions (reads checked exactly under traffic)
+       cycle has no decision. The specification states the lost slot. Reads every NUM_PORTS cycles
+       would then take every slot of one port, so a port that lost its last slot is granted and
+       reads its counter word late, and the next slot is taken instead.
+     - Unit test frer_collisions (reads checked exactly under traffic, reads every NUM_PORTS
+       cycles)
    * - 57
      - A counter clear in the cycle in which the event stage writes the word of another stream. The
        RAM has one write port, so the clear has no port.
