@@ -970,15 +970,9 @@ or more numbers away from RecovSeqNum. Software and tests may rely on them.
   their order.
 * A recovery reset forgets what passed. The first frame after it passes on TakeAny even if it is a
   late copy, and newer numbers then pass on delta > 0 even if they passed before the reset.
-* LOST counts a number when its history position leaves the history with a zero bit, that is,
-  when the number did not pass since the last recovery reset and its position was not added by a
-  longer history. After a reset this counts the positions older than the first frame, and also
-  every number newer than that frame that passed before the reset and whose later copies were all
-  lost. LOST can therefore read more than L - 1 above the numbers really missing when the first
-  frame after a reset is a late copy. For example, with L = 3 the numbers 1, 0 and 3 pass, a
-  timeout resets the stream, and then 2, 4 and 6 arrive. 2 passes on TakeAny, 4 adds 2 to LOST
-  (positions 1 and 0) and 6 adds 1 (number 3), so LOST grows by 3 although every number from 0 to
-  4 passed once.
+* LOST counts as the paragraph under the vector recovery table gives. The second kind of number
+  counted there, one that passed before the reset, is possible only when the first frame after
+  the reset is a late copy.
 * A STREAM_CONTROL write that shortens the history drops the positions at and above the new
   length without counting them in LOST.
 * Once L or more consecutive numbers are lost on every member stream, every later frame is a
