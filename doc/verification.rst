@@ -1535,8 +1535,9 @@ with cycle 0 the first cycle after reset, in the order that the specification gi
 4. the beats taken, with the cycle t in which a frame's beat 2 (or its last beat) was taken;
 5. the decisions whose slot is this cycle, where a frame's slot is the first cycle of its port at
    or after t + 2 that follows the port's previous decision. A read of a counter other than
-   RESETS, seen in its setup cycle, takes the next cycle's slot, and the frames waiting on the
-   port that owned it move to that port's later slots;
+   RESETS, seen in its setup cycle S, takes the slot of S + 1, and the frames waiting on the port
+   that owned it move to that port's later slots. When that port has a frame due in S + 1 and lost
+   its previous slot to a read, the read takes the slot of S + 2 instead;
 6. the timeout tick, in cycles numbered 1,023 modulo 1,024, which skips a stream that passed a
    frame in this cycle and counts no reset for a stream whose recovery a STREAM_CONTROL write
    restarts now;
@@ -1560,11 +1561,12 @@ What is checked
   output, and tready, tvalid and PREADY low in reset.
 * Once a frame has started to leave, tvalid is high in every cycle from T + 3 to its tlast, where
   T is the cycle of its input tlast, but for one cycle of a stripped frame.
-* In ``stall_bound`` only, a frame decided after T must start within two cycles of its decision,
-  or of the port's previous output tlast if that came later. The specification does not name the
-  previous frame, and we read its start rule as applying once the output is free. While this check
-  ran in every test, 18 of the 28 failed on it, always with the frame still waiting at decision +
-  3, so it is kept to the one test, which is a known failure.
+* In ``stall_bound`` only, a frame decided in cycle d must have its first beat valid in d + 2 when
+  the frames ahead of it on the port have left by d. A discarded frame leaves without being seen
+  at the ports, so a frame right behind a discarded one is not checked. An earlier form of the
+  specification promised a start within two cycles of the decision for frames decided after T.
+  While that check ran in every test, 18 of the 28 failed on it, always with the frame still
+  waiting at decision + 3.
 * s_axis_tready is high on every port in the first cycle after reset.
 * Every APB read is compared with the model, data and PSLVERR, and every write's PSLVERR as well.
   Each test ends with a read of every register of every stream.
@@ -1673,6 +1675,8 @@ read_takes_slot                a counter read takes a decision slot
 read_delays_decision           a counter read takes the slot of a frame that was due in it
 read_leaves_slot               a read of RESETS, another register or a hole has its setup cycle just
                                before a frame's slot, which the frame keeps
+read_skips_slot                a read passes over the slot of a port that lost its previous slot and
+                               takes the slot after it
 output_backpressure            m_axis_tvalid high with m_axis_tready low
 input_stall                    s_axis_tvalid high with s_axis_tready low
 first_cycle_beat               a first beat taken in the first cycle after reset
@@ -1781,7 +1785,8 @@ The decision model leaves out:
   writes that keep the recovery state,
 * five of the seven RAM counter fields, counter saturation and clears of RESETS,
 * ports and slot ownership. A frame may be granted in any cycle that no read takes, so the order
-  of ports is not checked here but in the top-level tests.
+  of ports and the rule that no port loses two slots in a row are checked in the top-level tests
+  only.
 
 Findings
 ^^^^^^^^
@@ -1789,16 +1794,18 @@ Findings
 * The first form of the recovery model also checked the specification's statement that LOST reads
   at most L - 1 above the numbers really missing after a recovery reset. It gave a counterexample
   in which the first frame after a timeout is a late copy, and LOST then also counts numbers that
-  passed before the timeout. The rule is now stated in the specification's "Recovery rules", the
-  model checks the exact count instead, and ``lost_after_reset`` replays the counterexample.
+  passed before the timeout. The specification now states the exact count with this example, the
+  model checks that count instead, and ``lost_after_reset`` replays the counterexample.
 * A STREAM_CONTROL write that lengthens the history sets the added bits, so a first copy of a
   number in an added position is discarded. We decided this is the intended rule and wrote it into
   "Recovery rules", and the model exempts those positions.
 * The decision model found no error in the pipeline as the unit note plans it.
-* By reasoning, not by the models: a read of a RAM counter every NUM_PORTS cycles (or a multiple
-  of it) takes the slot of the same port each time, so that port's frames wait for as long as the
-  reads go on. rumur's liveness property cannot show this, because it asks only that some path
-  reaches the goal.
+* By reasoning, not by the models: under the first slot rule, a read of a RAM counter every
+  NUM_PORTS cycles (or a multiple of it) took the slot of the same port each time, so that port's
+  frames waited for as long as the reads went on. rumur's liveness property cannot show this,
+  because it asks only that some path reaches the goal. The specification now passes such a read
+  on to the next slot, so no port loses two slots in a row, and the top-level model follows that
+  rule. The decision model has no slot ownership and does not check it.
 
 Not covered
 ~~~~~~~~~~~
@@ -1817,12 +1824,11 @@ Results
 ~~~~~~~
 
 On the RTL with the beat and counter RAMs and the shared APB stage, we ran ``make test
-DIR=dv/tb/frer`` twice. In the first run the start check of ``stall_bound`` was applied in every
-test, and 18 of the 28 tests failed first on it, always with the frame still waiting at decision
-+ 3 and the output free. With the check kept to ``stall_bound``, 27 tests passed and
-``v16_stall_bound`` failed on it (a known failure). That run includes the output stall bound of
-T + 3 in every test and the slot rule for counter reads in ``counter_reads`` and
-``control_writes``.
+DIR=dv/tb/frer`` on the engine's final slot rule (a read passes over the slot of a port that lost
+its previous one) and its start rule (first beat valid in d + 2). All 28 tests passed, including
+the output stall bound of T + 3 in every test, the start rule in ``stall_bound`` and the slot rule
+for counter reads in ``counter_reads`` and ``control_writes``. On the RTL before those two rules,
+with the older start check in every test, 18 of the 28 tests failed on that check.
 
 The run before the RAM change is described below. We ran ``make test DIR=tb/frer`` on the RTL of the engine's revised specification (VLAN tags, take
 tagless, history 2 to 32). All 22 tests passed. In the run before it, every test passed its model

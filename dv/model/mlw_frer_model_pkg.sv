@@ -68,6 +68,7 @@ package mlw_frer_model_pkg;
     longint trigger_cycle;
     longint decision_cycle;
     longint last_cycle;  // cycle of the input tlast, -1 while arriving
+    bit after_discard;  // the frame just ahead of it on its port was discarded
 
     // Set by the decision
     mlw_frer_outcome_e outcome;

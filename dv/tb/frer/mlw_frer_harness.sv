@@ -43,7 +43,7 @@ module mlw_frer_harness
   localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
   localparam int RESET_EDGES = 3;
   localparam int TAIL_MARGIN = 2;  // cycles from an input tlast until the output may not stall
-  localparam int START_MARGIN = 2;  // cycles from a decision after tlast until the frame starts
+  localparam int START_MARGIN = 2;  // cycles from a decision until the first beat is valid
 
   typedef struct {
     longint key;
@@ -196,6 +196,8 @@ module mlw_frer_harness
   longint output_done[NUM_PORTS];  // cycle of the port's last output tlast
   bit strip_gap_seen[NUM_PORTS];
   longint taken_slot;  // decision slot taken by a counter read
+  longint lost_slot[NUM_PORTS];  // last slot a read took while the port had a frame ready
+  bit discard_ahead[NUM_PORTS];  // the port's last decided frame was discarded
   bit check_start;  // check the start of frames decided after their input tlast
   bit apb_sampled;
   int apb_expected;
@@ -231,6 +233,8 @@ module mlw_frer_harness
       output_bytes[p].delete();
       output_beats[p] = 0;
       output_done[p] = -1;
+      lost_slot[p] = -1;
+      discard_ahead[p] = 1'b0;
       strip_gap_seen[p] = 1'b0;
     end
     apb_sampled = 1'b0;
@@ -280,6 +284,7 @@ module mlw_frer_harness
     model.hit("read_takes_slot");
     if (undecided[p].items.size() == 0 || undecided[p].items[0].decision_cycle != c) return;
     model.hit("read_delays_decision");
+    lost_slot[p] = c;
     foreach (undecided[p].items[i]) begin
       undecided[p].items[i].decision_cycle = model.next_slot(p, undecided[p].items[i].trigger_cycle, previous);
       previous = undecided[p].items[i].decision_cycle;
@@ -304,8 +309,14 @@ module mlw_frer_harness
       if (f.decision_cycle != c) continue;
       void'(undecided[p].items.pop_front());
       model.decide(f);
-      if (f.passes()) leaving[p].items.push_back(f);
-      else frames_discarded++;
+      if (f.passes()) begin
+        f.after_discard = discard_ahead[p];
+        discard_ahead[p] = 1'b0;
+        leaving[p].items.push_back(f);
+      end else begin
+        discard_ahead[p] = 1'b1;
+        frames_discarded++;
+      end
     end
   endfunction
 
@@ -405,20 +416,20 @@ module mlw_frer_harness
   endfunction
 
   // A started frame keeps tvalid high to its tlast once its input has all come in, but for one
-  // cycle after the first beat of a stripped frame. Where a test asks for it, a frame decided
-  // after its input tlast starts within two cycles of the decision, or of the previous frame's
-  // tlast if that came later.
+  // cycle after the first beat of a stripped frame. Where a test asks for it, a frame decided in d
+  // has its first beat valid in d + 2 when the frames ahead of it have left by d. A discarded frame
+  // leaves unseen, so a frame just behind one is not checked.
   function automatic void check_output_stall(int p, longint c);
     mlw_frer_frame f;
     longint ready_cycle;
     if (m_axis_tvalid[p] || leaving[p].items.size() == 0) return;
     f = leaving[p].items[0];
     if (output_beats[p] == 0) begin
-      if (!check_start || f.last_cycle < 0 || f.decision_cycle <= f.last_cycle) return;
-      ready_cycle = (output_done[p] > f.decision_cycle) ? output_done[p] : f.decision_cycle;
-      if (c > ready_cycle + START_MARGIN) begin
+      if (!check_start || f.after_discard || output_done[p] > f.decision_cycle) return;
+      ready_cycle = f.decision_cycle;
+      if (c >= ready_cycle + START_MARGIN) begin
         late_starts++;
-        fail($sformatf("output %0d cycle %0d: %s, decided in cycle %0d after its input tlast in %0d, has not started",
+        fail($sformatf("output %0d cycle %0d: %s, decided in cycle %0d with input tlast in %0d, has not started",
                        p, c, f.name(), f.decision_cycle, f.last_cycle));
       end
       return;
@@ -541,7 +552,15 @@ module mlw_frer_harness
     end
     make_decisions(c);
     if (psel && !penable && !pwrite) begin
-      if (model.takes_slot(int'(paddr))) taken_slot = c + 1;
+      // A port with a frame ready never loses two slots in a row, so the read then takes the
+      // slot after it
+      if (model.takes_slot(int'(paddr))) begin
+        taken_slot = c + 1;
+        if (slot_is_due(c + 1) && lost_slot[int'((c + 1) % NUM_PORTS)] == c + 1 - NUM_PORTS) begin
+          taken_slot = c + 2;
+          model.hit("read_skips_slot");
+        end
+      end
       else if (slot_is_due(c + 1)) model.hit("read_leaves_slot");
     end
     model.tick(c);
