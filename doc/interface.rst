@@ -1054,6 +1054,36 @@ state before the reset. If it passes, the timer is reloaded and no reset is take
 discarded, the reset follows its update. Frames decided on a tagless or discarded outcome do not
 reload the timer.
 
+Recovery rules
+~~~~~~~~~~~~~~
+
+The rules above fix every decision. The following consequences hold for a stream whose member
+streams deliver copies with loss, duplication and reordering, as long as no copy arrives 32,768
+or more numbers away from RecovSeqNum. Software and tests may rely on them.
+
+* Between two recovery resets, vector recovery passes every sequence number at most once. A copy
+  older than the history is a rogue, whether or not its number passed.
+* The first copy of a number inside the history (RecovSeqNum - L + 1 to RecovSeqNum) always
+  passes under vector recovery, and so does the first copy of a number up to L - 1 ahead of it.
+  The one exception is a number whose position was added by a STREAM_CONTROL write that
+  lengthened the history. Such a position counts as seen, because the stream cannot know whether
+  its number passed, and a duplicate that passes is worse than a frame that is lost.
+* Match recovery discards a copy only when it repeats RecovSeqNum. A late copy of an older number
+  passes again once another number has passed, so match recovery suits member streams that keep
+  their order.
+* A recovery reset forgets what passed. The first frame after it passes on TakeAny even if it is a
+  late copy, and newer numbers then pass on delta > 0 even if they passed before the reset.
+* LOST counts as the paragraph under the vector recovery table gives. The second kind of number
+  counted there, one that passed before the reset, is possible only when the first frame after
+  the reset is a late copy.
+* A STREAM_CONTROL write that shortens the history drops the positions at and above the new
+  length without counting them in LOST.
+* Once L or more consecutive numbers are lost on every member stream, every later frame is a
+  rogue, because its delta is L or more. Rogues do not reload the timer, so the reset timeout
+  restarts the stream T ticks after its last pass. With the timeout off, the stream passes
+  nothing more until a STREAM_CONTROL write restarts recovery or the block is reset.
+* Numbers wrap from 65,535 to 0 with no special case, because delta is taken modulo 65,536.
+
 Decision timing
 ---------------
 
