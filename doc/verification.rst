@@ -1934,58 +1934,61 @@ Tests
 The tests run on both builds except where a column is empty. Seeds are fixed in
 ``dv/tb/frer/tests.txt``.
 
-===================== ============================================================ ======================================
-test                  stimulus                                                     cover points required
-===================== ============================================================ ======================================
-``redundant_pairs``   every stream on a pair of ports, vector and match, recover   take_any, vlan_recovered,
-                      and strip, history 8 to 32, 10% loss, 5% duplicates,         duplicate_vector, duplicate_match,
-                      jitter of 6 numbers, sinks ready 70%                         late_pass, jump, lost, wrap,
-                                                                                   match_out_of_order,
-                                                                                   strip_fewer_beats, strip_same_beats,
-                                                                                   output_backpressure
-``redundant_triples`` three ports per stream (V16 only), history writes of 0 to    rogue_ahead, rogue_behind,
-                      12, 15% loss, 10% duplicates, 3% of copies 40 numbers        history_two, wrap, duplicate_match
-                      late, frames to 1,518 bytes, sinks ready 60%
-``burst_full_rate``   frames of 1 to 64 bytes back to back, sinks always ready     duplicate_vector, strip_fewer_beats
-``line_rate``         paced 1 Gb/s sources, 60 to 1,518 bytes, recover, strip,     insert_extra_beat, insert_same_beats,
-                      generate and match, no tready stall allowed                  duplicate_vector, strip_fewer_beats
-``line_rate_short``   as line_rate with frames of 60 to 66 bytes, the shortest     as line_rate
-                      that the throughput rule covers (V16 only)
-``slow_sinks``        redundant pairs with sinks ready 15% and 3% of frames of     jumbo, output_backpressure,
-                      9,000 to 9,216 bytes                                         input_stall
-``generate``          generate streams on two ports each, 1 to 48 bytes, GEN_SEQ   generate_short, generate_wrap,
-                      written near 65,535, pass streams and frames with            vlan_generated, insert_extra_beat,
-                      stream_valid low, some carrying an R-TAG                     insert_same_beats, pass_function,
-                                                                                   stream_not_valid, output_backpressure
-``tagless``           as redundant_pairs with 35% tagless frames of 1 to 200       tagless_short_with_type,
-                      bytes                                                        tagless_discarded, tagless_taken,
-                                                                                   duplicate_vector
-``reset_timeout``     60 rounds of bursts, timeouts of 1 to 3 ticks, silences      timeout, decision_in_timeout_tick,
-                      around the tick that takes the reset, old numbers resent,    take_any, duplicate_vector
-                      then a passing and a duplicate frame aimed at that tick
-``apb_registers``     reset values, unmapped holes, writes to ID, BUILD and
-                      RECOVERY, field widths and the history limits, paddr[1:0],
-                      counter clears after traffic, back-to-back transfers
-``reset_traffic``     six resets under traffic, each followed by a beat on every   first_cycle_beat, first_cycle_transfer,
-                      port and an APB read in the first cycle                      reset_cuts_frame
-``control_writes``    300 register accesses under traffic, a quarter of them       control_write_meets_decision,
-                      aimed so that a STREAM_CONTROL or GEN_SEQ write completes    sequence_write_meets_decision,
-                      in a decision cycle of its stream or a clear meets the       clear_meets_event
-                      counting of a decision's event. Aimed STREAM_CONTROL
-                      writes either flip the algorithm or change only the
-                      history length
-``lost_after_reset``  the LOST counterexample of the recovery model and the        timeout, take_any, lost, late_pass
-                      specification's example, each LOST checked against a value
-                      worked out by hand, and a restart between two copies of
-                      one number
-``counter_reads``     200 reads aimed at the setup cycle before a waiting frame's  read_takes_slot, read_delays_decision,
-                      slot, half of them of RAM counters, the rest of RESETS,      read_leaves_slot
-                      other registers and holes, with generate streams on two
-                      ports each
-``stall_bound``       sinks always ready, sources with 35% bubbles inside frames,  strip_fewer_beats, strip_same_beats,
-                      frames of 1 to 160 bytes under every function                insert_extra_beat, insert_same_beats,
-                                                                                   vlan_recovered
-===================== ============================================================ ======================================
+=========================== ============================================================ ======================================
+test                        stimulus                                                     cover points required
+=========================== ============================================================ ======================================
+``redundant_pairs``         every stream on a pair of ports, vector and match, recover   take_any, vlan_recovered,
+                            and strip, history 8 to 32, 10% loss, 5% duplicates,         duplicate_vector, duplicate_match,
+                            jitter of 6 numbers, sinks ready 70%                         late_pass, jump, lost, wrap,
+                                                                                         match_out_of_order,
+                                                                                         strip_fewer_beats, strip_same_beats,
+                                                                                         output_backpressure
+``redundant_triples``       three ports per stream (V16 only), history writes of 0 to    rogue_ahead, rogue_behind,
+                            12, 15% loss, 10% duplicates, 3% of copies 40 numbers        history_two, wrap, duplicate_match
+                            late, frames to 1,518 bytes, sinks ready 60%
+``burst_full_rate``         frames of 1 to 64 bytes back to back, sinks always ready     duplicate_vector, strip_fewer_beats
+``line_rate``               paced 1 Gb/s sources, 60 to 1,518 bytes, recover, strip,     insert_extra_beat, insert_same_beats,
+                            generate and match, no tready stall allowed                  duplicate_vector, strip_fewer_beats
+``line_rate_short``         as line_rate with frames of 60 to 66 bytes, the shortest     as line_rate
+                            that the throughput rule covers (V16 only)
+``slow_sinks``              redundant pairs with sinks ready 15% and 3% of frames of     jumbo, output_backpressure,
+                            9,000 to 9,216 bytes                                         input_stall
+``generate``                generate streams on two ports each, 1 to 48 bytes, GEN_SEQ   generate_short, generate_wrap,
+                            written near 65,535, pass streams and frames with            vlan_generated, insert_extra_beat,
+                            stream_valid low, some carrying an R-TAG                     insert_same_beats, pass_function,
+                                                                                         stream_not_valid, output_backpressure
+``tagless``                 as redundant_pairs with 35% tagless frames of 1 to 200       tagless_short_with_type,
+                            bytes                                                        tagless_discarded, tagless_taken,
+                                                                                         duplicate_vector
+``reset_timeout``           60 rounds of bursts, timeouts of 1 to 3 ticks, silences      timeout, decision_in_timeout_tick,
+                            around the tick that takes the reset, old numbers resent,    take_any, duplicate_vector
+                            then a passing and a duplicate frame aimed at that tick
+``apb_registers``           reset values, unmapped holes, writes to ID, BUILD and
+                            RECOVERY, field widths and the history limits, paddr[1:0],
+                            counter clears after traffic, back-to-back transfers
+``reset_traffic``           six resets under traffic, each followed by a beat on every   first_cycle_beat, first_cycle_transfer,
+                            port and an APB read in the first cycle                      reset_cuts_frame
+``control_writes``          300 register accesses under traffic, a quarter of them       control_write_meets_decision,
+                            aimed so that a STREAM_CONTROL or GEN_SEQ write completes    sequence_write_meets_decision,
+                            in a decision cycle of its stream or a clear meets the       clear_meets_event
+                            counting of a decision's event. Aimed STREAM_CONTROL
+                            writes either flip the algorithm or change only the
+                            history length
+``lost_after_reset``        the LOST counterexample of the recovery model and the        timeout, take_any, lost, late_pass
+                            specification's example, each LOST checked against a value
+                            worked out by hand, and a restart between two copies of
+                            one number
+``counter_reads``           200 reads aimed at the setup cycle before a waiting frame's  read_takes_slot, read_delays_decision,
+                            slot, half of them of RAM counters, the rest of RESETS,      read_leaves_slot
+                            other registers and holes, with generate streams on two
+                            ports each
+``stall_bound``             sinks always ready, sources with 35% bubbles inside frames,  strip_fewer_beats, strip_same_beats,
+                            frames of 1 to 160 bytes under every function                insert_extra_beat, insert_same_beats,
+                                                                                         vlan_recovered
+``timeout_control_write``   a restarting STREAM_CONTROL write landing one cycle before,  timeout_meets_control_write,
+                            in or one cycle after the tick cycle that takes a two-tick   timeout, take_any
+                            timeout, then the written three-tick timeout after a pass
+=========================== ============================================================ ======================================
 
 The cover points are counted by the model and the harness:
 

@@ -1401,6 +1401,86 @@ module mlw_frer_harness
                   "vlan_recovered"});
   endtask
 
+  // TIMEOUT MEETING A STREAM_CONTROL WRITE
+  // A write that changes the algorithm lands one cycle before, in, or one cycle after the tick
+  // cycle in which the stream's timeout is due. Only the write after the tick leaves a reset
+  // counted in RESETS.
+  task automatic test_timeout_control_write();
+    int s = NUM_STREAMS - 1;
+    int p = NUM_PORTS - 1;
+    int base = rng.range(0, 'hF000);
+    int offsets[$] = '{0, -1, 1};
+    set_sinks(100);
+    foreach (offsets[i]) begin
+      int written;
+      int value;
+      int taken_before = model.timeouts_taken;
+      int cancelled_before = model.timeouts_cancelled;
+      longint tick;
+      longint landing;
+
+      // Restart with a two-tick timeout, so the tick is far enough off to aim at
+      configure(s, FUNCTION_PASS, 1'b0, 8, 0);
+      configure(s, FUNCTION_RECOVER, 1'b0, 8, 2);
+      apb_write(stream_address(s, REG_COUNTER_BASE + 4 * COUNT_RESETS), 0);
+      send_numbers(s, p, '{base + i});
+      expect_counter(s, COUNT_PASSED, 2 * i + 1, "first frame after the restart");
+      tick = ((model.streams[s].reload_cycle + 1) / TICK_CYCLES + 2) * TICK_CYCLES - 1;
+      if (current_cycle() >= tick - 4) fail("testbench: the timeout tick came before the write");
+
+      // Setup two cycles ahead, so the write completes at the end of the landing cycle
+      landing = tick + offsets[i];
+      while (current_cycle() < landing - 2) next_cycle();
+      written = control_word(FUNCTION_RECOVER, 1'b1, 12, 3);
+      configure(s, FUNCTION_RECOVER, 1'b1, 12, 3);
+      case (offsets[i])
+        0: begin
+          if (model.timeouts_cancelled != cancelled_before + 1 || model.timeouts_taken != taken_before) begin
+            fail($sformatf("write landing in tick cycle %0d: the model did not cancel the timeout", tick));
+          end
+          expect_counter(s, COUNT_RESETS, 0, "write in the tick cycle of the timeout");
+        end
+        -1: begin
+          if (model.timeouts_cancelled != cancelled_before || model.timeouts_taken != taken_before) begin
+            fail($sformatf("write landing before tick cycle %0d: the model saw a timeout", tick));
+          end
+          expect_counter(s, COUNT_RESETS, 0, "write in the cycle before the tick");
+        end
+        default: begin
+          if (model.timeouts_taken != taken_before + 1) begin
+            fail($sformatf("write landing after tick cycle %0d: the model took no timeout", tick));
+          end
+          expect_counter(s, COUNT_RESETS, 1, "write in the cycle after the tick");
+        end
+      endcase
+
+      // Written value in force and recovery restarted
+      apb_read(stream_address(s, REG_STREAM_CONTROL), value);
+      if (value != written) begin
+        fail($sformatf("STREAM_CONTROL of stream %0d reads %08h after the write, expected %08h",
+                       s, value, written));
+      end
+      apb_read(stream_address(s, REG_RECOVERY), value);
+      if (value != 32'h0001_FFFF) begin
+        fail($sformatf("RECOVERY of stream %0d reads %08h after the restart, expected 0001FFFF", s,
+                       value));
+      end
+
+      // TakeAny holds the timer, so no reset follows until a frame passes
+      repeat (4 * TICK_CYCLES) @(posedge clk);
+      expect_counter(s, COUNT_RESETS, (offsets[i] > 0) ? 1 : 0, "silence with TakeAny set");
+
+      // The written timeout of three ticks runs from the next pass
+      send_numbers(s, p, '{base + 100 + i});
+      tick = ((model.streams[s].reload_cycle + 1) / TICK_CYCLES + 3) * TICK_CYCLES - 1;
+      while (current_cycle() < tick - 8) next_cycle();
+      expect_counter(s, COUNT_RESETS, (offsets[i] > 0) ? 1 : 0, "just before the written timeout");
+      while (current_cycle() < tick + 2) next_cycle();
+      expect_counter(s, COUNT_RESETS, (offsets[i] > 0) ? 2 : 1, "after the written timeout");
+    end
+    finish_test('{"timeout_meets_control_write", "timeout", "take_any"});
+  endtask
+
   task automatic run_test(string name);
     mlw_copy_rules_t rules = default_rules();
     case (name)
@@ -1457,6 +1537,7 @@ module mlw_frer_harness
       "lost_after_reset": test_lost_after_reset();
       "counter_reads": test_counter_reads(120, 200);
       "stall_bound": test_stall_bound(150);
+      "timeout_control_write": test_timeout_control_write();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
