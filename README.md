@@ -36,7 +36,9 @@ Two further blocks ship beside the traffic manager, each usable on its own:
 ## Features
 
 - 16 (or 8) AXI4-Stream 64-bit slave ports with `{class, destination bitmap}` on tuser, two staging
-  cells per port and a round-robin write slot that takes one cell per cycle.
+  cells per port and a round-robin write slot that takes one cell per cycle. The slot has two
+  register stages: the ingress grants the next cell one cycle ahead, and the admission engine
+  decides from registered state with log-depth ranking and selection.
 - Ingress errors (empty destination bitmap, frames over 2,048 bytes, bad tkeep) drop the frame
   whole and are counted per port and kind.
 - Four banks of 1,024 cells with bank-conflict-free allocation against the reader, per-bank free
@@ -52,19 +54,26 @@ Two further blocks ship beside the traffic manager, each usable on its own:
   quasi-pushout of whole frames when the shared pool falls below its headroom. The protected class
   (class 7) is never a victim and no queue is pushed below its reserve.
 - Egress with strict priority for the protected class, deficit round robin for the others, a pause
-  input per port, two cells of prefetch per port and a 64-bit serializer.
+  input per port, two cells of prefetch per port and a 64-bit serializer. Late refills and the
+  starts of ports that have waited share the top level of the read order, served oldest first.
 - APB registers for limits, reserves, quanta and the pushout enable, live status (free cells, free
   entries, held cells and entries, Max), and per-queue drop, pushout and watermark counters and
   per-port frame and error counters. `include/mlw_tm_regs.h` is the software view.
 - Frame replication and elimination engine (`mlw_frer_v16`): per stream handle from tuser, R-TAG
   insertion with the next sequence number, or vector or match sequence recovery with history
   lengths 2 to 32, a reset timeout and optional R-TAG removal, an R-TAG after one VLAN tag,
-  decisions in one time slot per port, and per-stream counters. `include/mlw_frer_regs.h`.
+  decisions in one time slot per port, and per-stream counters. Each port's beats wait in a buffer
+  sized from the decision latency, and the per-stream counters sit in a RAM behind a
+  read-modify-write pipeline with forwarding. Sequence recovery is model-checked with Murphi.
+  `include/mlw_frer_regs.h`.
 - Scheduled-traffic egress (`mlw_tas`): admin and oper gate control lists with gate, hold and
   release operations, list changes at a base time computed without a divider, a guard band from
-  each frame's length and the link's busy time, strict priority among open gates, express and
-  preemptable classes on two MAC outputs with a hold request, and realignment after time steps.
-  `include/mlw_tas_regs.h`.
+  each frame's length and the link's busy time counted across every following entry in which the
+  gate stays open (from a per-entry open-time table), strict priority among open gates, express
+  and preemptable classes on two MAC outputs with a hold request, and realignment within a fixed
+  number of cycles after a time step of any size. `include/mlw_tas_regs.h`.
+- One APB access stage (`mlw_apb_access`) and one statistics counter module serve the three
+  blocks.
 
 The documents in `doc/` are the interface specification, which is complete enough to verify from,
 the microarchitecture with its unit notes, the design review, the top-level verification and the
@@ -82,15 +91,16 @@ coverage build and reports the tests, the coverage and the cover points.
 | command | what it does |
 |---|---|
 | `make lint elab formal coverage mutants` | the checks that CI runs (`.ci/run`) |
-| `make lint` | Verilator `-Wall` and slang on the V16, V8 and small builds |
+| `make lint` | Verilator `-Wall` and slang on every build, and Verible's format check on `rtl/` |
 | `make elab` | Yosys reads every build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test (`make test TEST=<name>` or `DIR=<folder>` for one) |
-| `make coverage` | every test from a coverage build, line and branch coverage of `rtl/` and the test plan's cover points |
+| `make coverage` | every test from a coverage build, line and branch coverage and the cover points of each of the three blocks |
 | `make formal` | the SymbiYosys proofs |
 | `make mutants` | the planted RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each against its test |
-| `make synth` | OpenROAD-flow-scripts synthesis of V16 and V8, per unit with the area script, and timing at the slow and fast corners |
+| `make model` | the Murphi models of the replication engine's sequence recovery (outside CI; installs rumur) |
+| `make synth` | OpenROAD-flow-scripts synthesis of V16 and V8 (or `SYNTH_VARIANTS=` `admission_v16`, `admission_v8`, `frer`, `tas`), per unit with the area script, and timing at the slow and fast corners |
 | `make synth-gates` | generic gates and flops per unit, without technology mapping |
-| `make pnr` | layout of the units one by one from `syn/config.mk` and `syn/constraints.sdc` |
+| `make pnr` | layout of the units one by one from `syn/config.mk` and `syn/constraints.sdc` (`PNR_VARIANTS=` also takes `frer` and `tas`, the two further blocks whole) |
 | `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, one frame delivered |
 | `make gls-layout` | the same check with the routed netlists of the five units laid out at the small build's size |
 
