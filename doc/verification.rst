@@ -1419,34 +1419,30 @@ cover point                         event
 ``cover_error_keep``                an ingress frame with a bad tkeep
 =================================== ==========================================================================
 
-The traffic manager's figures below come from the last full ``make coverage`` run of ``.ci/run`` on
-the 8-core machine, over the 161 tests that passed, when the report still measured all of ``rtl/`` as
-one and counted ``mlw_tm_cover`` only. The figures of the two further blocks come from
-``scripts/run_tests.py --coverage`` on their four folders (dv/tb/frer, dv/unit/frer, dv/tb/tas and
-dv/unit/tas) followed by ``scripts/coverage_report.py``, as ``make coverage`` runs them. The failing
-and the known failing tests wrote no data.
+The figures below come from the ``make coverage`` run of ``.ci/run`` on the 8-core machine for
+this build, over the tests that passed (195 of the traffic manager, 40 of the replication engine
+and 39 of the scheduled-traffic egress). The failing and the known failing tests wrote no data.
 
 ========================== ============================================= ========
 figure                     result                                        target
 ========================== ============================================= ========
-traffic manager lines      435 of 435 (100.0%), 99.3% before exclusions  90%
-traffic manager branches   642 of 644 (99.7%), 99.5% before exclusions   90%
-traffic manager cover      14 of 14 hit                                  all
-replication engine lines   92 of 92 (100.0%)                             90%
-replication branches       141 of 142 (99.3%), 98.6% before exclusions   90%
-replication cover          36 of 37 hit, ``timeout_meets_control_write`` all
-                           not hit by any test
-scheduled-traffic lines    130 of 132 (98.5%), no exclusions             90%
-scheduled-traffic branches 126 of 128 (98.4%), no exclusions             90%
-scheduled-traffic cover    10 of 10 hit                                  all
+traffic manager lines      447 of 447 (100.0%), 99.3% before exclusions  90%
+traffic manager branches   659 of 662 (99.5%), 99.4% before exclusions   90%
+traffic manager cover      19 of 19 hit (14 of the block, 5 of the APB   all
+                           access stage)
+replication engine lines   105 of 105 (100.0%)                           90%
+replication branches       165 of 166 (99.4%)                            90%
+replication cover          41 of 41 hit                                  all
+scheduled-traffic lines    162 of 164 (98.8%)                            90%
+scheduled-traffic branches 167 of 170 (98.2%), 98.3% before exclusions   90%
+scheduled-traffic cover    14 of 14 hit                                  all
 ========================== ============================================= ========
 
 ``timeout_meets_control_write`` (a recovery timeout that the model cancels because the stream's
-control register was written) is counted by the replication engine's model, but no test of the list
-reaches it, so ``make coverage`` fails on it until a test does.
+control register was written in its tick cycle) is reached by ``timeout_control_write``.
 
-The run took 2,661 s of wall time while niced synthesis runs shared the machine. Building the
-test folders takes most of it. A coverage build of the small top level took 184 s of CPU time
+The coverage run took 1,344 s of wall time while a niced layout and a niced synthesis shared the
+machine. Building the test folders takes most of it. A coverage build of the small top level took 184 s of CPU time
 against 165 s for the plain build, so running the tests from the coverage build costs CI about a
 tenth more than ``make test`` alone. ``cover_write_avoids_read_bank`` is hit only by
 small_full_buffer_reads, because pushout keeps H shared cells free and the allocator spreads the
@@ -1512,8 +1508,10 @@ Run time
 
 The last full ``.ci/run`` before these changes took 57 minutes on the 8-core machine: lint 9 s,
 elaboration 34 s, proofs 131 s, coverage 2,234 s and mutants 1,038 s. Each build then ran with two
-jobs on Verilator's concatenated groups at ``-Os``. The new run has not been timed as a whole yet.
-The estimate below adds up CPU seconds and divides them by the cores, so it assumes that the job
+jobs on Verilator's concatenated groups at ``-Os``. With these changes the run for this build took
+2,156 s (36 minutes): lint 12 s, elaboration 37 s, proofs 130 s, coverage 1,344 s and mutants
+632 s, while a niced layout and a niced synthesis shared the machine. It has not been timed on a
+quiet machine. The estimate below adds up CPU seconds and divides them by the cores, so it assumes that the job
 server keeps every core busy. The longest single piece, a V16 soak run of about two minutes, is far
 shorter than any total.
 

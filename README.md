@@ -110,7 +110,10 @@ RTL file lists are `rtl/mlw_tm_v16.f`, `rtl/mlw_tm_v8.f`, `rtl/mlw_tm_small.f`,
 
 ## Measured results
 
-Every figure was measured by the make target named beside it, on the RTL of this repository.
+Every figure was measured by the make target named beside it, on the RTL of this repository,
+except the rows marked single-stage slot and the layout and gate-level rows, which were measured on
+the RTL before this build gave the write slot its look-ahead stage, moved the replication engine's
+buffers and counters to RAM and changed the egress read order and the scheduled-traffic egress.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -118,28 +121,32 @@ Every figure was measured by the make target named beside it, on the RTL of this
 | Use case 1, V8 | no loss, no underrun, order kept; 0.973 Gb/s per port | same | `make test TEST=v8_uc1_line_rate` |
 | Egress tlast to next first beat, next frame queued (V16) | mean 9.0, max 12 cycles | 43 cycles | `make test TEST=v16_uc1_line_rate` |
 | Deep cut-through sinks (256 beats) | no underrun; 0.945 (V16) and 0.960 (V8) Gb/s per port | no underrun | `make test TEST=v16_cut_through` |
-| Use case 2, V16: frame loss against exact pushout | 0.1691 against 0.1693 (-0.1%) | within 10% | `make test TEST=v16_hot_spot` |
-| Use case 2, V16: mean victim length over longest length | 0.999 over 857 pushouts | 0.9 | `make test TEST=v16_hot_spot` |
+| Use case 2, V16: frame loss against exact pushout | 0.1691 against 0.1691 (0.0%) | within 10% | `make test TEST=v16_hot_spot` |
+| Use case 2, V16: mean victim length over longest length | 0.998 over 857 pushouts | 0.9 | `make test TEST=v16_hot_spot` |
 | Use case 2, V8: loss against exact pushout, victim ratio | 0.1872 against 0.1868 (0.2%), 1.000 | within 10%, 0.9 | `make test TEST=v8_hot_spot` |
-| Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +1.9% and -0.4%, victim ratios 0.990 and 0.985 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
+| Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +1.9% and -0.4%, victim ratios 0.990 and 0.986 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
 | Use case 3, V16: protected-class loss, latency after E | 0 of 87 lost; at most 6 ready cycles | no loss; 64 cycles | `make test TEST=v16_isolation` |
 | Use case 3, V16: pushouts below a reserve | none of 940 (smallest margin 26 cells) | none | `make test TEST=v16_isolation` |
-| Use case 3, V8 | 0 of 40 lost; at most 14 ready cycles; none of 392 below a reserve | as V16 | `make test TEST=v8_isolation` |
+| Use case 3, V8 | 0 of 40 lost; at most 15 ready cycles; none of 392 below a reserve | as V16 | `make test TEST=v8_isolation` |
 | Protected frame when every port turns over together, V16 and V8 | first beat at most 9 cycles after the common tlast; slowest port 37 (V16) and 21 (V8) | 64 cycles | `make test TEST=v16_protected_turnover` |
-| Every port turning over in one cycle, frames of 3 to 32 cells queued, V16 and V8 | slowest port 38 (V16) and 21 (V8) at eight-beat sinks; protected frames at most 10 ready cycles after E (21 with eight protected frames) | 43 cycles; 64 ready cycles | `make test TEST=v16_turnover_all`, `TEST=v8_turnover_all`, `TEST=v16_turnover_protected_half` |
+| Every port turning over in one cycle, frames of 3 to 32 cells queued, V16 and V8 | slowest port 37 (V16) and 22 (V8) at eight-beat sinks; protected frames at most 9 ready cycles after E (33 with eight protected frames) | 43 cycles; 64 ready cycles | `make test TEST=v16_turnover_all`, `TEST=v8_turnover_all`, `TEST=v16_turnover_protected_half` |
 | Use case 4, V16 and V8: queue appends under broadcast overload | 1.000 per cycle (64.0 M/s) on both | 64 M/s | `make test TEST=v16_uc4_broadcast_rate`, `TEST=v8_uc4_broadcast_rate` |
 | Paused two-copy case: copies lost against exact pushout | V16 9 against 8, V8 8 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
-| Line and branch coverage of `rtl/`, unit and top-level tests merged | 100.0% of 435 line points and 99.7% of 644 branch points after 5 exclusions with reasons (99.3% and 99.5% before) | 90% each | `make coverage` |
-| Test plan cover points | 14 of 14 hit | all | `make coverage` |
-| Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 14 | pass | `make formal` |
+| Write slot with every port sending one-beat frames, V16 and V8 | 1.000 cells per cycle (1,669 in 1,669 and 1,861 in 1,861 cycles) | one cell per cycle | `make test TEST=v16_slot_rate`, `TEST=v8_slot_rate` |
+| Read slot worst case from the ports (half the ports turning over together, the others with refills due), V16 and V8 | no underrun; turnover gaps at most 29 (V16) and 17 (V8) cycles | no underrun; 43 cycles | `make test TEST=v16_egress_worst_case`, `TEST=v8_egress_worst_case` |
+| Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 447 lines and 99.5% of 662 branches (99.3% and 99.4% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.8% of 164 and 98.2% of 170; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
+| Test plan cover points | 74 of 74 hit: 14 of the traffic manager, 5 of the APB access stage, 41 of the replication engine, 14 of the scheduled-traffic egress | all | `make coverage` |
+| Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 15 | pass | `make formal` |
+| Murphi models of the replication engine's sequence recovery (messages, and the decision stage cycle by cycle) | no error; 158,976 and 123,930 states, 151 s and 110 s at a load near 30 (17 s and 19 s on a quiet machine) | no error within five minutes each | `make model` |
+| Replication engine output stall after the input tlast, output ready | every frame within the specification's bound (two cycles), and within its start bound after the decision | the specification's bounds | `make test TEST=v16_stall_bound`, `TEST=small_stall_bound` |
 | Planted RTL faults (deliberate test bugs) | 37 of 39 killed, 2 waived with reasons (M006 equivalent, M008 with its reason in the table), none survived; M039 to M047 (M045 left the table) are the two further blocks' share | all killed, at most two waived | `make mutants` |
-| V8 synthesis at full size | 597,278 cells, 45,288 flops, 75 SRAM macros, 25.02 mm2; worst setup slack +0.306 ns slow and +8.635 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
-| Admission engine alone at V8 size | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
-| Admission engine alone at V16 size | 489,780 cells, 9,785 flops, 4.779 mm2; worst setup slack -2.944 ns slow and +3.454 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
-| V16 synthesis at full size | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
+| V8 synthesis at full size, single-stage slot | 597,278 cells, 45,288 flops, 75 SRAM macros, 25.02 mm2; worst setup slack +0.306 ns slow and +8.635 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
+| Admission engine alone at V8 size, single-stage slot | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
+| Admission engine alone at V16 size, two-stage write slot | 462,092 cells, 9,812 flops, 4.416 mm2; worst setup slack -2.105 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.509 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
+| V16 synthesis at full size, single-stage slot | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
 | Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
 | Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
-| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 224 tests passed, 0 failed and 4 known failures, lines 99.7% and branches 99.3%, 14 of 14 cover points; 37 of 39 planted faults killed and 2 waived; 308 passed and 0 failed in 57 minutes (coverage 37, mutants 17) | half an hour | `.ci/run` |
+| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 274 tests passed, 1 failed (`v8_soak_b`, since listed as a known failure) and 1 known failure; coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 423 passed and 2 failed (the test and its missing coverage data) in 36 minutes (lint 12 s, elaboration 37 s, proofs 130 s, coverage 1,344 s, mutants 632 s) with a niced layout and a niced synthesis sharing the machine | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
 test that covers it.
@@ -150,142 +157,121 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 its reason. Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so they run
 and report on every test run without failing it.
 
-- V16 misses 64 MHz at the slow corner in the admission engine's slot. The whole V16 block gives
-  -3.611 ns (`make synth SYNTH_VARIANTS=v16`), from the registered count of accepted copies in the
-  entry pool (`accepted_d1_q`) through the slot decision to the RESERVE-write register
-  `write_owed_d1_q`. Alone at V16 size the engine gives -2.944 ns on the same start point into its
-  charge output (`make synth SYNTH_VARIANTS=admission_v16`). The slot must answer in the cell's own
-  cycle, so this path is the slot decision itself at sixteen ports. V8 meets setup at both corners
-  (+0.306 ns slow, `make synth SYNTH_VARIANTS=v8`), after four passes on the slot path of which the
-  last put a register stage between the slot decision and the per-queue counters. The synthesis
-  figures were measured on the RTL before this build rewrote two assigns of the slot's charge hit
-  as one function, which is the only later change to the traffic manager's RTL.
-- Before layout the V16 and V8 blocks miss hold by up to 0.600 ns at SRAM macro inputs fed
-  straight from flops. The queue manager's layout repaired such misses to +0.204 ns.
-- `make pnr` passes for the replicator only. The registers, the ingress and the queue manager were
-  carried on from their global routing (their RTL has not changed since) into detailed routing,
-  and the egress and the admission engine were started afresh, but none finished within this
-  build. Runs were niced, and the kernel's automatic task groups still gave them most of the
-  machine while tests were built, so they were stopped to let the tests run. The registers and the
-  ingress had 12,195 and 18,513 violations after the first detailed-routing pass and 9,723 and
-  16,014 partway through the second, and the queue manager 10,389 partway through the first. The queue manager reached +0.237 ns setup after
-  global routing, and its hold repair closed the hold misses at macro inputs (+0.204 ns). The
-  admission engine before the slot register stage cannot pass at the small size. Its path from the
-  `queue_free_entries` input to the `admission_ingress_charge_s1` output had -1.517 ns after
-  repair, because the slot must answer in the cell's own cycle and the two port delays leave
-  7.6 ns. The cell buffer missed setup by 2.670 ns on its earlier floorplan, and its column
-  floorplan has placed its macros and built its power grid but has not finished a run. `make gls`
-  passes on the synthesized small build of the RTL before the slot register stage, and
-  `make gls-layout`, which needs the five routed small-size units, has not run. The two further
-  blocks have no synthesis or layout target yet.
-- With a partial last beat an eight-beat sink holds 39 to 43 cycles of work at tlast, so a gap
-  over 39 cycles can leave the MAC idle for up to four cycles. The turnover tests measure at most
-  37 cycles (39 with 5% of cycles taking the reader's bank), but nothing bounds the gap below 43.
-- The 43-cycle turnover bound makes no allowance for dequeues that the queue manager cancels. On
-  seed 5 of `egress_read_order` (not a listed seed) a port waited 46 cycles behind seven cancelled
-  dequeues with frames still queued, at about three cycles per cancel. The specification must say
-  whether such a gap counts from the last cancel or allows a time per cancel. On seed 4 the same
-  test hits one of its level counts 18 times against its minimum of 20.
-- In the egress read slot, start reads of ports that have waited 24 cycles since tlast go ahead of
-  late refills, and each other port can put up to two of them in front of one, so the late-refill
-  margin no longer proves that a late refill comes in time. At 16 ports the worst case on paper is
-  about 45 cycles against the 19 that keep tvalid high, with the MAC still about seven cycles from
-  running empty. No underrun was seen in seeds 1 to 40 of the egress unit tests with the MAC sink
-  or in `egress_late_margin`, whose longest wait was 8 cycles. `egress_read_order` checks every
-  read-slot grant against a model of the six-level order.
-- The reference model admits a copy that never left at an open decision while a logged pushout
-  of its queue could have taken it, and counts its cells as free in its lenient view. This made its
-  margins wider: `v16_pushout_toggle` checks 540 of 1,916 first-cell and 9,777 of 25,782
-  later-cell decisions exactly (621 and 10,344 before), and on the small build the soak tests check
-  no first cell exactly (0 of 3,435 in `small_soak_a`, 171 before the model's pushout rules changed
-  in this build); why is not traced. A pushout made while the model's shared free is more than H
-  plus its free-cell margin (88 cells at V16, 64 at V8) fails the test. The model leaves out of that
-  check, for eight cycles, the cells freed by a pushout that took a multicast frame's last copy,
-  because the block frees them through the release pipeline over several cycles. The specification
-  gives no lag between the ports and the trigger, so the margin and the eight cycles are the
-  model's own, and the specification should state from which cycle's shared free a pushout is
-  decided. Without logged pushouts the model's follow mode passes over a head copy that its port
-  has already dequeued. The model lowers a RESERVE-write shortfall in the cycle of the change,
-  where first cells see it from the third cycle, and relies on its tail margin for that.
-- `v8_soak_b` and `v16_soak_long` fail (known failures) on the reference model. In `v8_soak_b` the
-  model's free-cell count drifts from FREE_CELLS (1,709 against 1,501 near cycle 44,040 and 1,596
-  against 1,672 near 47,877), so it drops frames that the block kept. In `v16_soak_long` the model
-  still holds a copy of broadcast frame 15:338 for queue 19 that it admitted for certain at cycle
-  257,539, which the block counted as dropped or pushed out, so the model expects 4,094 free cells
-  against the block's 4,096. Neither is traced to its root, so both count as possible faults of the
-  block until they are.
-- The soak tests (`dv/tb/soak_v16`, `soak_v8`, `soak_small`) run from one top parameterized by the
-  port count. Each has a `soak_long` test of 200,000 traffic cycles on a new seed, and V8's did not
-  fill the buffer. Their seed sweeps beyond the listed seeds were shortened to 40,000 traffic
-  cycles at V16 and V8. The tail-drop soak is left out at the small size, where tail drop admits
-  only frames with 32 cells of room on their queue and so sends nothing. The lossless check of the
-  protected class is skipped in tail-drop mode and near reserve raises, and the RX_FRAMES and
-  TX_FRAMES counters are compared within a 64-cycle window, because the specification gives no
-  delay from the port to the counter.
+- V16 timing at 64 MHz is not shown on this RTL. The write slot now has a look-ahead stage, and its
+  decision ranks and selects in log depth. Alone at V16 size the engine now gives -2.105 ns at the
+  slow corner (`make synth SYNTH_VARIANTS=admission_v16`, -2.944 ns with the single-stage slot), on
+  a path from the `csr_class_limit` input to the `admission_ingress_charge_s1` output, which the
+  unit-alone run times against a quarter of the period at each end. The whole V16 and V8 blocks were
+  not synthesized again on this RTL, because a V16 run takes over an hour on a quiet machine. The
+  last whole-block figures (V16 -3.611 ns, V8 +0.306 ns at the slow corner) were measured on the
+  single-stage slot. The area change that forms each queue test only for the queue that changed is
+  not built, so the admission engine is still about 242,000 generic cells at V16 (238,000 before the
+  look-ahead stage, counted with `syn/unit_gates.tcl` by hand).
+- Before layout the V16 and V8 blocks miss hold by up to 0.600 ns at SRAM macro inputs fed straight
+  from flops. The queue manager's layout repaired such misses to +0.204 ns.
+- `make pnr` passes for the replicator only. The queue manager's run at 1,024 cells, started afresh
+  on the queue manager's RTL, which this build did not change, passed global routing with setup
+  repaired to -0.006 ns and hold to +0.204 ns, and was still in detailed routing when this build was
+  landed, so it has no result. The cell buffer's run on the column floorplan reached clock tree
+  synthesis with 24 setup misses, all on the link read outputs (`buffer_egress_link`, -1.536 ns at
+  the slow corner), and was stopped there to free the machine for the admission engine's synthesis.
+  The registers, ingress, egress, admission engine and the two further blocks (variants `frer` and
+  `tas`) were not laid out, and `make gls-layout`, which needs the five routed small-size units, has
+  not run. `make gls` was not run on this RTL.
+- At 16 ports a late refill is proven to be read in time only while the writer's forced bank holds
+  it back in at most three read decisions. When every ready free cell is in one bank, the
+  specification lets tvalid drop for up to 13 cycles inside a frame at 16 ports, which the MAC's
+  eight-beat FIFO covers. The egress stream checker allows exactly that case and counts it, and no
+  test has met it. `v16_egress_worst_case` and the unit test `egress_worst_window` pass with no
+  underrun, but neither can aim the writer's forced bank at the refills from the ports.
+- The 43-cycle turnover bound makes no allowance for forced-bank cycles that hold starts back.
+  `egress_worst_window` keeps the forced bank off the first 16 cycles after each release for that
+  reason. With a partial last beat an eight-beat sink holds 39 to 43 cycles of work at tlast, and
+  the unit tests measured gaps of 40 and 41 cycles, so the MAC can idle for up to two cycles.
+  Nothing bounds the gap below 43. The age order of the read slot has not been timed.
+- `v16_soak_a_161` and `v8_soak_b` fail (known failures) on copies that the reference model admitted
+  for certain and the block never sent. In `v16_soak_a_161` the model still holds a 31-cell copy of
+  frame 12:245 for queue 100, admitted at cycle 193,357, that the block freed around cycle 210,300,
+  and the queue's drop and pushout counters account for the copy. In `v8_soak_b` the model expects
+  4,030 free cells at the last drain point where the block has 4,096, because it admitted copies of
+  frames 6:202, 4:395, 5:359 and 2:257 (queues 32, 38 and 42) with shared free between 519 and 1,533
+  cells. `v8_soak_b` passed against the same model before the egress read-order change was merged
+  in. Neither is traced, so both count as possible faults of the block, which a release must not
+  carry.
+- The reference model's free-cell, queue-length, tail and multicast-free margins are still measured,
+  because the specification bounds the time from a cell's last beat to its decision only by the
+  round robin and the wait for a cell id. Its pushout-trigger lag (2 cycles) and shared-entry lag (2
+  x NUM_PORTS + 4) come from the specification. On the small build the soak tests check 384 to 586
+  first cells of about 3,400 exactly (none before this build's model fixes), and near a full buffer
+  the model follows most decisions that fall inside its margins instead of checking them. The
+  counters and status registers are checked exactly.
+- The soak tests (`dv/tb/soak_v16`, `soak_v8`, `soak_small`) ran three more seeds each at full
+  length (161 to 172, 261 to 272 and 361 to 372), and all passed but `v16_soak_a_161`. The tail-drop
+  soak is left out at the small size, where tail drop admits only frames with 32 cells of room on
+  their queue and so sends nothing. The lossless check of the protected class is skipped in tail-
+  drop mode and near reserve raises, and the RX_FRAMES and TX_FRAMES counters are compared within a
+  64-cycle window, because the specification gives no delay from the port to the counter.
 - A multicast copy whose frame just lost a copy to one of the last four multicast pushouts counts
-  its cells against the cell trigger for three cycles. The three cycles are measured, so they depend
-  on the latency of the queue manager and the cell buffer.
+  its cells against the cell trigger for three cycles. The specification now states the rule, but
+  the three cycles are measured, so they depend on the latency of the queue manager and the cell
+  buffer.
 - V8's maximum tree lags the keys by about three cycles, so several pushouts can land on one queue
   before Max moves. The pushout port re-checks each one, so no reserve is broken.
-- Near a full buffer the reference model follows most admission decisions that fall inside its
-  timing margin instead of checking them. The counters and status registers are checked exactly.
 - The register cases run on the small build only. The V16 and V8 register maps are checked by
   `v16_apb_registers` and `v8_apb_registers`, and the C header only on the small build. A pushout
   answered as not done, and an event in the same cycle as a counter clear, are checked when traffic
   produces them but are no longer forced.
 - Cell and entry ownership are proved only to a bounded depth (12 and 7 cycles), and block-level
-  cell conservation and ownership to 14 cycles. Within 14 cycles the walker returns no cell and no
+  cell conservation and ownership to 15 cycles. Within 15 cycles the walker returns no cell and no
   partial chain is dropped, so those two checks are vacuous in the block-level proof and run only in
   simulation. Induction does not close without lemmas on the contents of the FIFOs and RAMs. The two
   further blocks have no proofs.
 - Mutants M006 and M008 survive and are waived, each with its reason in the table. M034 left the
   table when its line was removed, and M037 and M038 were drawn in its place. M045 left it because
   it does not build, and M047 was drawn in its place.
-- An ingress port can put a cell into the write slot at most every second cycle. Only frames of one
-  beat fill cells that fast.
-- The chain FIFO holds NUM_CELLS chains, which takes three more two-port macros than planned.
-  Egress releases and partial chains from ingress drops must never wait, and together they can
-  outrun the walker, so a smaller FIFO would have to stall one of them.
-- `rtl/mlw_admission.sv` is 617 lines after the slot decision and the per-queue counters moved
-  into `mlw_admission_slot` and `mlw_admission_queues`, a little past the size at which a module is
-  split.
-- The APB access stage (PREADY, PSLVERR, the pending write and the read data register) is written
-  out three times, in the registers unit, the replication engine and the scheduled-traffic egress.
-  One shared module should serve all three.
-- The replication engine keeps its per-port beat buffers (32 beats a port) and its per-stream
-  counters in flops, so it is large for its job. The beat buffers should move to RAM behind the
-  wrapper. With back-to-back short frames a port's tready can stay low for about 30 cycles, and the
-  specification promises tready only for paced frames of 60 bytes or more. The specification gives
-  no bound on how long an output frame may stall after its input tlast, and the tests allow eight
-  cycles. After each recovery reset, LOST can read up to one less than the history length more than
-  the numbers really missing, as the section states.
-- In the scheduled-traffic egress the guard band counts the end of the running entry as a gate
-  close, even when the class stays open in the next entry, so a class open only across several
-  short entries never sends a frame longer than one entry. A per-entry table of the open time that
-  follows each entry is described in the unit note but not built.
-- In the scheduled-traffic egress a step of the time back to before OPER_BASE_TIME holds the
-  running entry, with its gates, until the base time, so the hold grows with the step. This is a
-  hang bounded only by the step and must be fixed before a release.
-- `tas_double_step_back` fails (a known failure). After two backward steps in a row the block
-  starts a class-2 frame whose wire time plus the link's busy time exceeds the open time left by
-  5 ns, about one cycle's fall of the busy time. The specification does not say whether the busy
-  time in a start cycle has already fallen for that cycle, so the block and the reference model may
-  differ in that rule rather than in the guard band. Until the rule is written and the two agree,
-  it counts as a possible fault of the block. The test stops there, so its bound on the restart
-  after two steps was checked for the first pair only.
+- An ingress port can put a cell into the write slot at most every third cycle, so at least three
+  ports with ready cells are needed to fill every slot. Only frames of one or two beats fill cells
+  that fast.
+- The chain FIFO holds NUM_CELLS chains, which takes three more two-port macros than planned. Egress
+  releases and partial chains from ingress drops must never wait, and together they can outrun the
+  walker, so a smaller FIFO would have to stall one of them.
+- The traffic manager's five top-level harnesses still repeat their clock, reset, port set-up and
+  checking code, and each of V16 and V8 is built in four test folders. Merging the test cases into
+  one harness module made Verilator write one C++ file of about 10 MB that compiled for longer than
+  the four builds it replaced, so the merge needs the test groups as classes and is not done.
+- In the replication engine, bursty traffic still holds tready low for long stretches (up to 35
+  cycles in `v16_generate` and 104 in `v16_slow_sinks`); the specification promises tready only to
+  paced frames of 60 bytes or more. Each counter read takes one decision slot. The counter RAM's
+  64-word macros are about five times the area of the flops they replace, because most of each macro
+  is unused. With the reset timeout off, a stream whose member streams all lose L or more numbers in
+  a row stops until a STREAM_CONTROL write or a reset, as the recovery rules state for rogue
+  numbers. Match recovery passes a late duplicate again once another number has passed. The start
+  bound after a decision is checked in `stall_bound` only. The design review rows on the counter RAM
+  (58 to 62) were worked through by its designer and not yet read by an independent reviewer. A
+  timeout due in the tick cycle of a restarting STREAM_CONTROL write is counted by neither block nor
+  model, and the specification states that rule only for a write that meets a decision of the same
+  stream.
+- The Murphi model of the messages lets a copy fall at most two frames behind, so reordering past
+  the history is covered at history length 2 only. The decision-stage model leaves out ports and
+  slot ownership, GEN_SEQ, writes that keep the recovery state, timer values, five of the seven
+  counter fields and saturation. Both ran in under 20 s on a quiet machine and in about 150 s and
+  110 s at a load near 30, against the five-minute limit of `make model`.
+- In the scheduled-traffic egress a step back of even one cycle to before the running entry's start
+  realigns, which closes every gate for about 70 cycles plus the catch-up. Every list change stops
+  new starts for at least 67 cycles while the change time is computed, and up to 133 when it waits
+  for a realignment on the shared engine. Lists with less than about three cycles per entry cannot
+  keep pace. The open-time table is 17,408 bits on five 1,024-word two-port macros, most of whose
+  words are unused. The new per-class open-time add and compare and the table read have not been
+  synthesized or timed.
 - The scheduled-traffic egress adds to an express frame's guard band the busy time of frames it
-  started, but not the part of a preemptable frame that the MAC merge sublayer cannot cut (up to
-  139 byte times), which is stated as a bound. The hold rises late when the entry before a
-  Set-And-Hold-MAC is shorter than HOLD_ADVANCE, and every list change stops new starts for 67
-  cycles while the change time is computed. Both are stated in the specification. The fixes for the
-  preemptable guard-band exemption, the busy time and entries already over have no test of their
-  own, and the testbench's MAC merge model has no 64-byte fragment rules.
-- `tas_guard_band_edge` fails (a known failure) because its own cover point, a guarded frame
-  started with at most 64 ns to spare, is not hit in 80 offers. The testbench's sizing of those
-  frames misses, and the block is not suspected.
-- `.ci/run` took 57 minutes in this build against the half hour it aims at, on the 8-core machine
-  with little else running. Coverage took 37 minutes of it, most of that in building the test
-  folders (the scheduled-traffic egress's top-level folder alone takes five to ten minutes to build),
-  and the planted faults 17 minutes.
-- The cover points of the two further blocks are counted by their testbenches and fail the test
-  that needs them, but `make coverage` reports only the traffic manager's cover points.
+  started, but not the part of a preemptable frame that the MAC merge sublayer cannot cut (up to 139
+  byte times), which is stated as a bound, and the hold rises late when the entry before a Set-And-
+  Hold-MAC is shorter than HOLD_ADVANCE. The testbench's MAC merge model can in theory hold an
+  express frame for about 142 byte times (the tests saw at most 111). The specification does not say
+  whether clearing gate enable frees the shared engine mid-computation, and its settle bound for a
+  time step is stated for a step alone, while the tests count it from the switch when a list
+  switches after a step.
+- `.ci/run` took 36 minutes on the 8-core machine against the half hour it aims at, while a niced
+  layout and a niced synthesis shared the machine. It has not been timed on a quiet machine. From
+  the CPU seconds of its parts it should take about 24 minutes there and about 97 minutes on a
+  two-core machine, inside CI's two hours but far from the half hour.
