@@ -10,8 +10,8 @@ requirements, the plan and the changed documents, and that reading found six mor
 the frame replication and elimination engine and the scheduled-traffic egress were read the same
 way, and that reading found nineteen more (rows 36 to 54). Building the scheduled-traffic egress's
 open-time table and shared remainder engine found three more (rows 55 to 57). The replication engine's move of
-its beats and counters behind the RAM wrappers added five rows (58 to 62) that its designer worked
-through and no independent reviewer has read yet. The two-stage write slot was read by a reviewer
+its beats and counters behind the RAM wrappers added five rows (58 to 62), worked through while the
+change was planned and not yet read by a reviewer who had no part in it. The two-stage write slot was read by a reviewer
 who had only the requirements, the plan and the changed documents, and that reading found three
 more (rows 63 to 65). Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
@@ -634,8 +634,8 @@ Beat and counter RAMs of the replication engine
 -----------------------------------------------
 
 The move of the engine's beat buffers and counters behind the RAM wrappers changed its
-architecture. The cases below were worked through by the engine's designer while planning the
-change. No independent reviewer has read this part yet, so the rows are the designer's own.
+architecture. The cases below were worked through while the change was planned. No reviewer who
+had no part in the plan has read this part yet.
 
 .. list-table::
    :header-rows: 1
