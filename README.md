@@ -274,4 +274,6 @@ and report on every test run without failing it.
 - `.ci/run` took 36 minutes on the 8-core machine against the half hour it aims at, while a niced
   layout and a niced synthesis shared the machine. It has not been timed on a quiet machine. From
   the CPU seconds of its parts it should take about 24 minutes there and about 97 minutes on a
-  two-core machine, inside CI's two hours but far from the half hour.
+  two-core machine, inside CI's two hours but far from the half hour. The replication engine's
+  top-level folder is now the longest build (876 s against 224 s for the scheduled-traffic egress's
+  and 521 s for V16's main folder in that run).
