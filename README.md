@@ -137,7 +137,7 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 447 lines and 99.5% of 662 branches (99.3% and 99.4% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.8% of 164 and 98.2% of 170; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
 | Test plan cover points | 74 of 74 hit: 14 of the traffic manager, 5 of the APB access stage, 41 of the replication engine, 14 of the scheduled-traffic egress | all | `make coverage` |
 | Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 15 | pass | `make formal` |
-| Murphi models of the replication engine's sequence recovery (messages, and the decision stage cycle by cycle) | no error; 158,976 and 123,930 states, 151 s and 110 s at a load near 30 (17 s and 19 s on a quiet machine) | no error within five minutes each | `make model` |
+| Murphi models of the replication engine's sequence recovery (messages, and the decision stage cycle by cycle) | no error; 158,976 and 123,930 states, checked in 13 s and 7 s (about 150 s and 110 s at a load near 30) | no error within five minutes each | `make model` |
 | Replication engine output stall after the input tlast, output ready | every frame within the specification's bound (two cycles), and within its start bound after the decision | the specification's bounds | `make test TEST=v16_stall_bound`, `TEST=small_stall_bound` |
 | Planted RTL faults (deliberate test bugs) | 37 of 39 killed, 2 waived with reasons (M006 equivalent, M008 with its reason in the table), none survived; M039 to M047 (M045 left the table) are the two further blocks' share | all killed, at most two waived | `make mutants` |
 | V8 synthesis at full size, single-stage slot | 597,278 cells, 45,288 flops, 75 SRAM macros, 25.02 mm2; worst setup slack +0.306 ns slow and +8.635 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
@@ -254,8 +254,8 @@ and report on every test run without failing it.
 - The Murphi model of the messages lets a copy fall at most two frames behind, so reordering past
   the history is covered at history length 2 only. The decision-stage model leaves out ports and
   slot ownership, GEN_SEQ, writes that keep the recovery state, timer values, five of the seven
-  counter fields and saturation. Both ran in under 20 s on a quiet machine and in about 150 s and
-  110 s at a load near 30, against the five-minute limit of `make model`.
+  counter fields and saturation. Both take well under the five-minute limit of `make model` on
+  a quiet machine, but about 150 s and 110 s at a load near 30.
 - In the scheduled-traffic egress a step back of even one cycle to before the running entry's start
   realigns, which closes every gate for about 70 cycles plus the catch-up. Every list change stops
   new starts for at least 67 cycles while the change time is computed, and up to 133 when it waits
