@@ -126,7 +126,7 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Use case 2, V8: loss against exact pushout, victim ratio | 0.1872 against 0.1868 (0.2%), 1.000 | within 10%, 0.9 | `make test TEST=v8_hot_spot` |
 | Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +1.9% and -0.4%, victim ratios 0.990 and 0.986 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
 | Use case 3, V16: protected-class loss, latency after E | 0 of 87 lost; at most 6 ready cycles | no loss; 64 cycles | `make test TEST=v16_isolation` |
-| Use case 3, V16: pushouts below a reserve | none of 940 (smallest margin 26 cells) | none | `make test TEST=v16_isolation` |
+| Use case 3, V16: pushouts below a reserve | none of 945 (smallest margin 26 cells) | none | `make test TEST=v16_isolation` |
 | Use case 3, V8 | 0 of 40 lost; at most 15 ready cycles; none of 392 below a reserve | as V16 | `make test TEST=v8_isolation` |
 | Protected frame when every port turns over together, V16 and V8 | first beat at most 9 cycles after the common tlast; slowest port 37 (V16) and 21 (V8) | 64 cycles | `make test TEST=v16_protected_turnover` |
 | Every port turning over in one cycle, frames of 3 to 32 cells queued, V16 and V8 | slowest port 37 (V16) and 22 (V8) at eight-beat sinks; protected frames at most 9 ready cycles after E (33 with eight protected frames) | 43 cycles; 64 ready cycles | `make test TEST=v16_turnover_all`, `TEST=v8_turnover_all`, `TEST=v16_turnover_protected_half` |
