@@ -70,7 +70,8 @@ tkeep all ones. The last beat has tkeep of the form ``2^n - 1`` with n from 1 to
 
 tuser is sampled on the first beat of a frame only. Its low NUM_PORTS bits are the destination
 bitmap (bit p sends a copy to egress port p) and the CB bits above are the traffic class. Bits of
-the bitmap at or above NUM_PORTS do not exist. The source may change tuser freely on later beats.
+the bitmap at or above NUM_PORTS do not exist. On later beats tuser may carry any value, held steady
+while the beat waits.
 
 tready is low while the block is in reset. Otherwise it is low only while both of the port's staging
 cells are full, and a source that keeps tvalid high sees tready rise again within a bounded time.
@@ -90,14 +91,15 @@ the first found, in the order of this table on the beat where it shows.
 kind                condition
 =================== ===========================================================================
 destination         the destination bitmap of the first beat is zero
-length              the frame has more than 2,048 bytes
+length              the frame has more than 2,048 bytes, counted as the tkeep bits set
 keep                a tkeep of zero, a tkeep not of the form ``2^n - 1``, or a tkeep not all ones
                     on a beat without tlast
 =================== ===========================================================================
 
 An errored frame is not counted in the port's received-frame counter. Its copies are not counted
-as drops, except copies that admission had already refused at the frame's first cell, which are
-counted in DROP_COUNT when they are refused.
+as drops, except copies that admission had already refused at the first cell or dropped at a later
+cell before the error showed. Those are counted in DROP_COUNT when they are refused or dropped, and
+the error is counted as well.
 
 Egress streams
 --------------
