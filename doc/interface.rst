@@ -110,13 +110,13 @@ mixed. tkeep is all ones on every beat but the last, whose tkeep has the form ``
 bytes outside tkeep are undefined.
 
 The egress port is meant to feed a MAC that drains at 1 Gb/s from a transmit FIFO of at least eight
-beats and sends at least 20 bytes of preamble and inter-frame gap between frames. With such a sink,
-which takes no more than eight beats ahead of its drain, tvalid stays high from the first beat to
-tlast on every cycle in which tready is high, so the MAC never runs empty inside a frame. One case
-is excepted at 16 ports. When the buffer holds every free cell it can write in one bank, which
-happens only when it is nearly full, tvalid can be low for up to 13 cycles inside a frame. The
-MAC's eight beats last 33 cycles, so it still does not run empty. A sink with a deeper FIFO may
-take beats faster than that and can then see tvalid low inside a frame. Every
+beats, the beat being sent included, and sends at least 20 bytes of preamble and inter-frame gap
+between frames. With such a sink, which takes no more than eight beats ahead of its drain, tvalid
+stays high from the first beat to tlast on every cycle in which tready is high, so the MAC never
+runs empty inside a frame. One case is excepted at 16 ports. When the buffer holds every free cell
+it can write in one bank, which happens only when it is nearly full, tvalid can be low for up to 13
+cycles inside a frame. The MAC's eight beats last 33 cycles, so it still does not run empty. A sink
+with a deeper FIFO may take beats faster than that and can then see tvalid low inside a frame. Every
 beat is still delivered before a MAC that drains at 1 Gb/s behind the beats and gaps it has already
 taken could need it, so such a sink does not run empty inside a frame either. Line rate on a port
 holds with the eight-beat FIFO.
@@ -167,10 +167,12 @@ Scheduling
 
 Each port chooses its next frame when the last beat of its current frame is accepted, or at once
 when it is idle. The protected class has strict priority over the other classes. The other classes
-share the port by deficit round robin. Each class has a quantum in bytes of at least 2,048 (the
-QUANTUM registers). A class's deficit grows by its quantum when its turn comes, a frame is sent while
-its byte count is within the deficit, and the deficit is reset to zero when the class's queue is
-empty. Frames of one queue always leave in the order they were enqueued.
+share the port by deficit round robin. Turns pass to the backlogged classes in ascending cyclic
+order, starting after the class served last, or after class 0 from reset. Each class has a quantum
+in bytes of at least 2,048 (the QUANTUM registers). A class's deficit grows by its quantum when its
+turn comes, a frame is sent while its byte count is within the deficit, and the deficit is reset to
+zero when the class's queue is empty. Frames of one queue always leave in the order they were
+enqueued.
 
 The protected-class latency bound is the customer's: class 7 sees an enqueue-to-first-byte latency
 of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
@@ -179,14 +181,13 @@ protected-class frame waiting for the same egress port. While the buffer takes c
 appended to its queue at most A = 3 x NUM_PORTS + 5 cycles after T. Its last cell can wait one round
 of the write slot behind an earlier cell of its own frame and one round itself, and then a cycle
 in the slot's look-ahead stage. The protected-class frames of other ports can be appended ahead of
-it, one per cycle, and four cycles of pipeline follow. A frame that the port chose before the append is the one frame already in transmission.
+it, one per cycle, and four cycles of pipeline follow. The frame that the port last chose before
+the append is the one frame already in transmission.
 
-Let t0 be the cycle in which the port accepts the tlast of the frame it is sending at T, or T when it
-is sending none. The frame that the port starts next counts as already in transmission when t0 is
-no later than T + A and its first beat comes at most 43 cycles after t0, the turnover bound of
-Egress streams. E is the tlast of that frame, or t0 when there is no such frame. The protected
-frame's first beat has tvalid high within 64 cycles after E, counting only cycles in which the port
-has ``egress_pause`` low and ``m_axis_tready`` high.
+Let E be the tlast of the last frame other than the protected one that the port chose in cycle
+T + A or earlier, or T when there is none. The protected frame's first beat has tvalid high within
+64 cycles after E, counting only cycles in which the port has ``egress_pause`` low and
+``m_axis_tready`` high.
 
 Admission
 ---------

@@ -376,10 +376,12 @@ A run has 3 x NUM_PORTS rounds. The test fails when:
 
 * at an eight-beat sink, a first beat comes more than 43 cycles after the port's previous tlast while
   a frame that was in before the turnover is still queued, at the turnover or later in the round;
-* a protected-class frame has more than 64 ready cycles from E to its first beat. T, t0 and E are
-  those of the specification, with the append bound A = 3 x NUM_PORTS + 4: the next frame after t0
-  counts as already in transmission when t0 came by T + A and its first beat within 43 cycles of
-  t0;
+* a protected-class frame has more than 64 ready cycles from E to its first beat. T is that of the
+  specification. The test takes E as the tlast of the frame that the port was sending at T, or T
+  when it sent none. When that cycle came by T + A, with A = 3 x NUM_PORTS + 4, and the port's next
+  frame started within 43 cycles of it, E is the next frame's tlast instead. This E is earlier than
+  the specification's when the port chose a further frame by T + A, so the test can fail where the
+  block meets the specification;
 * a protected-class frame queued before the turnover is not the next frame of its port;
 * a sink sees tvalid low inside a frame while tready is high (eight-beat), or runs empty inside a
   frame (either kind);
