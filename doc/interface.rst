@@ -472,7 +472,8 @@ ERROR_KEEP[p]      0x2010 + 32p   RWC    [31:0] keep errors                     
 
 RESERVE resets to NUM_CELLS / (8 x NUM_PORTS) for protected-class queues (32 cells in V16, 64 in
 V8) and to 0 for the others, so the block works with no APB access. A QUANTUM write below 2,048
-stores 2,048.
+stores 2,048. The Max field of MAX_QUEUE can name any queue while key[Max] is 0. HELD_CELLS and
+HELD_ENTRIES read 8,191 while the amount they show is larger.
 
 RWC registers are statistics. They count up and stop at their largest value. A write of any value
 clears a counter to zero, and an event in the cycle of the clear is counted after it. A write to a
