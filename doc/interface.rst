@@ -1124,13 +1124,15 @@ decision cycle d of a frame of the same stream:
 * the decision uses the old GEN_SEQ, STREAM_CONTROL and recovery state,
 * after the edge, GEN_SEQ holds the written value (the decision's advance is lost),
 * after a STREAM_CONTROL write that restarts recovery (see the register map), the stream has the new
-  control value and has taken a recovery reset (the decision's update is lost), and a timeout due
-  in that cycle counts no reset,
+  control value and has taken a recovery reset (the decision's update is lost),
 * after any other STREAM_CONTROL write, the stream keeps the decision's update with its history
   refitted to the new length and the timer holds the written T. A timeout due in that cycle is
   taken and counted unless the decision passed a frame of the stream, which wins as in Reset
   timeout,
 * the decision's counter events count, as in any other cycle.
+
+A timeout due in the cycle of a STREAM_CONTROL write that restarts recovery counts no reset, whether
+or not a decision meets the write.
 
 A clear of a counter at the end of cycle w keeps the events counted at that edge, so it leaves the
 events of decisions in cycle w - 1 and later. A read returns the register as it stood in the first
@@ -1160,7 +1162,10 @@ input beat was taken. Once the frame has started to leave, m_axis_tvalid is high
 from T + 3 until its tlast beat is taken, except for that one cycle of a stripped frame, so an
 output frame stalls for at most two cycles after its input tlast. A frame that has not started by
 its decision cycle d has its first beat valid in cycle d + 2 when the frames ahead of it on the port
-have left by cycle d.
+have left by cycle d. A discarded frame leaves one beat per cycle as its beats arrive. A frame
+behind discarded frames has its first beat valid at most three cycles plus one per discarded beat
+after the latest of d, the tlast of the frame ahead of the discarded frames and their last input
+beat.
 
 APB
 ---

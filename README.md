@@ -248,9 +248,7 @@ and report on every test run without failing it.
   numbers. Match recovery passes a late duplicate again once another number has passed. The start
   bound after a decision is checked in `stall_bound` only. The design review rows on the counter RAM
   (58 to 62) were worked through while the change was planned and have not yet been read by a
-  reviewer who had no part in it. A timeout due in the tick cycle of a restarting STREAM_CONTROL
-  write is counted by neither block nor model, and the specification states that rule only for a
-  write that meets a decision of the same stream.
+  reviewer who had no part in it.
 - The Murphi model of the messages lets a copy fall at most two frames behind, so reordering past
   the history is covered at history length 2 only. The decision-stage model leaves out ports and
   slot ownership, GEN_SEQ, writes that keep the recovery state, timer values, five of the seven
