@@ -626,8 +626,8 @@ end at the cycle end, so entries after it in the list are cut from that cycle an
 gates stay until the cycle restarts. The next cycle then starts at the old cycle end.
 
 The schedule moves in steps, one per clock cycle. Let T(k) be time_ns in cycle k. The step on T(k)
-sees every register write that completed in cycle k or earlier and does at most one of these, in
-this order:
+sees every register write that completed in cycle k or earlier, and a HOLD_ADVANCE or
+RELEASE_ADVANCE write that completed in cycle k + 1. It does at most one of these, in this order:
 
 1. Switch. A pending list change whose change time X is known, with ``T(k) >= X``, makes the admin
    list the oper list. Entry 0 of the new list starts a cycle at S = X.
@@ -667,6 +667,8 @@ B, the wire time still owed by frames already started on it. A start adds its W(
 by 15.625 ns (one clock cycle) every cycle, never below zero. With preemption enable set the express
 and the preemptable MAC are two links. With it clear they are one link, and a start on either MAC
 adds to the same B.
+When preemption enable changes, the one link keeps the express link's B, and the preemptable link's
+B is kept apart and goes on falling.
 
 A start in cycle n is judged with the B that has fallen for every cycle before n but not for cycle
 n. At the end of cycle n, B first falls by 15.625 ns (never below zero) and then the W(L) of every
@@ -693,6 +695,8 @@ A negative open time counts as zero, and an open time of 131,071 ns or more coun
 The guard band admits a frame when ``W(L) + B <= open time``, with B rounded up to whole
 nanoseconds. A frame that fills the open time exactly is admitted, and an unlimited open time admits
 every frame.
+A frame whose W(L) exceeds every open time that its class gets waits, and holds its class, until the
+list or gate enable changes.
 
 For example, with a cycle of entries of 2,000, 3,000, 2,000 and 5,000 ns in which class 3 is open
 in entries 2, 3 and 0 and closed in entry 1, the open time of class 3 at 1,500 ns into entry 2 is
@@ -769,7 +773,8 @@ The engine serves one computation at a time:
 * a realignment that finds a list change computing waits for it in the same way, with its gates
   closed, and uses T(s) of the step in which it takes the engine;
 * when both ask in the same step, the list change takes the engine first;
-* a switch ends a realignment that waits or computes.
+* a switch ends a realignment that waits or computes;
+* clearing gate enable stops a computation on the engine and frees it.
 
 While the change is pending the block also fills the open-time table of the new list (see Guard
 band), which is done before X can be known. The running list keeps
@@ -780,7 +785,9 @@ A CONFIG_CHANGE write of 1 fails with PSLVERR and changes nothing when gate enab
 change is pending, or when ADMIN_LIST_LENGTH or ADMIN_CYCLE_TIME is zero. A write of 0 does nothing.
 
 At the switch the whole admin table is copied to the oper entries, and ADMIN_BASE_TIME,
-ADMIN_CYCLE_TIME and ADMIN_LIST_LENGTH to the oper registers.
+ADMIN_CYCLE_TIME and ADMIN_LIST_LENGTH to the oper registers. After a switch in the step on T(k),
+CONFIG_CHANGE reads 0 for a read set up in cycle k + 2, and from then on the oper registers hold
+the new list and admin writes are taken.
 
 Time steps
 ~~~~~~~~~~
@@ -858,9 +865,11 @@ GUARD_BAND_WAITS[c]   0x1004 + 16c   RWC    [31:0] frames held back by the guard
 LENGTH_MISMATCH[c]    0x1008 + 16c   RWC    [31:0] frames whose length differed           0
 ===================== ============== ====== ============================================= =============
 
-Gate-state bits at and above NUM_CLASSES read as zero. An ADMIN_LIST_LENGTH write above LIST_DEPTH
-stores LIST_DEPTH. STATUS bits 15:8 read 0 without an oper list. The RWC counters behave as the
-traffic manager's statistics.
+Gate-state bits at and above NUM_CLASSES read as zero. An ADMIN_LIST_LENGTH write whose 32-bit
+value is above LIST_DEPTH (0x10A, for example) stores LIST_DEPTH. A read of STATUS set up in cycle S
+shows oper list valid and the running entry as the step on T(S - 2) left them, and ``preempt_hold``
+of cycle S. STATUS bits 15:8 read 0 without an oper list. The RWC counters behave as the traffic
+manager's statistics.
 
 * TX_FRAMES[c] counts class c frames whose tlast beat was taken by a MAC.
 * GUARD_BAND_WAITS[c] counts a frame once, in the first cycle in which it is offered with no frame of

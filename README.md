@@ -265,10 +265,9 @@ and report on every test run without failing it.
   started, but not the part of a preemptable frame that the MAC merge sublayer cannot cut (up to 139
   byte times), which is stated as a bound, and the hold rises late when the entry before a Set-And-
   Hold-MAC is shorter than HOLD_ADVANCE. The testbench's MAC merge model can in theory hold an
-  express frame for about 142 byte times (the tests saw at most 111). The specification does not say
-  whether clearing gate enable frees the shared engine mid-computation, and its settle bound for a
-  time step is stated for a step alone, while the tests count it from the switch when a list
-  switches after a step.
+  express frame for about 142 byte times (the tests saw at most 111). The specification's settle
+  bound for a time step is stated for a step alone, while the tests count it from the switch when a
+  list switches after a step.
 - `.ci/run` took 36 minutes on the 8-core machine against the half hour it aims at, while a niced
   layout and a niced synthesis shared the machine. It has not been timed on a quiet machine. From
   the CPU seconds of its parts it should take about 24 minutes there and about 97 minutes on a
