@@ -70,7 +70,8 @@ tkeep all ones. The last beat has tkeep of the form ``2^n - 1`` with n from 1 to
 
 tuser is sampled on the first beat of a frame only. Its low NUM_PORTS bits are the destination
 bitmap (bit p sends a copy to egress port p) and the CB bits above are the traffic class. Bits of
-the bitmap at or above NUM_PORTS do not exist. The source may change tuser freely on later beats.
+the bitmap at or above NUM_PORTS do not exist. On later beats tuser may carry any value, held steady
+while the beat waits.
 
 tready is low while the block is in reset. Otherwise it is low only while both of the port's staging
 cells are full, and a source that keeps tvalid high sees tready rise again within a bounded time.
@@ -90,14 +91,15 @@ the first found, in the order of this table on the beat where it shows.
 kind                condition
 =================== ===========================================================================
 destination         the destination bitmap of the first beat is zero
-length              the frame has more than 2,048 bytes
+length              the frame has more than 2,048 bytes, counted as the tkeep bits set
 keep                a tkeep of zero, a tkeep not of the form ``2^n - 1``, or a tkeep not all ones
                     on a beat without tlast
 =================== ===========================================================================
 
 An errored frame is not counted in the port's received-frame counter. Its copies are not counted
-as drops, except copies that admission had already refused at the frame's first cell, which are
-counted in DROP_COUNT when they are refused.
+as drops, except copies that admission had already refused at the first cell or dropped at a later
+cell before the error showed. Those are counted in DROP_COUNT when they are refused or dropped, and
+the error is counted as well.
 
 Egress streams
 --------------
@@ -108,13 +110,13 @@ mixed. tkeep is all ones on every beat but the last, whose tkeep has the form ``
 bytes outside tkeep are undefined.
 
 The egress port is meant to feed a MAC that drains at 1 Gb/s from a transmit FIFO of at least eight
-beats and sends at least 20 bytes of preamble and inter-frame gap between frames. With such a sink,
-which takes no more than eight beats ahead of its drain, tvalid stays high from the first beat to
-tlast on every cycle in which tready is high, so the MAC never runs empty inside a frame. One case
-is excepted at 16 ports. When the buffer holds every free cell it can write in one bank, which
-happens only when it is nearly full, tvalid can be low for up to 13 cycles inside a frame. The
-MAC's eight beats last 33 cycles, so it still does not run empty. A sink with a deeper FIFO may
-take beats faster than that and can then see tvalid low inside a frame. Every
+beats, the beat being sent included, and sends at least 20 bytes of preamble and inter-frame gap
+between frames. With such a sink, which takes no more than eight beats ahead of its drain, tvalid
+stays high from the first beat to tlast on every cycle in which tready is high, so the MAC never
+runs empty inside a frame. One case is excepted at 16 ports. When the buffer holds every free cell
+it can write in one bank, which happens only when it is nearly full, tvalid can be low for up to 13
+cycles inside a frame. The MAC's eight beats last 33 cycles, so it still does not run empty. A sink
+with a deeper FIFO may take beats faster than that and can then see tvalid low inside a frame. Every
 beat is still delivered before a MAC that drains at 1 Gb/s behind the beats and gaps it has already
 taken could need it, so such a sink does not run empty inside a frame either. Line rate on a port
 holds with the eight-beat FIFO.
@@ -165,10 +167,12 @@ Scheduling
 
 Each port chooses its next frame when the last beat of its current frame is accepted, or at once
 when it is idle. The protected class has strict priority over the other classes. The other classes
-share the port by deficit round robin. Each class has a quantum in bytes of at least 2,048 (the
-QUANTUM registers). A class's deficit grows by its quantum when its turn comes, a frame is sent while
-its byte count is within the deficit, and the deficit is reset to zero when the class's queue is
-empty. Frames of one queue always leave in the order they were enqueued.
+share the port by deficit round robin. Turns pass to the backlogged classes in ascending cyclic
+order, starting after the class served last, or after class 0 from reset. Each class has a quantum
+in bytes of at least 2,048 (the QUANTUM registers). A class's deficit grows by its quantum when its
+turn comes, a frame is sent while its byte count is within the deficit, and the deficit is reset to
+zero when the class's queue is empty. Frames of one queue always leave in the order they were
+enqueued.
 
 The protected-class latency bound is the customer's: class 7 sees an enqueue-to-first-byte latency
 of at most 64 cycles plus one maximum frame already in transmission. At the ports this reads as
@@ -177,14 +181,13 @@ protected-class frame waiting for the same egress port. While the buffer takes c
 appended to its queue at most A = 3 x NUM_PORTS + 5 cycles after T. Its last cell can wait one round
 of the write slot behind an earlier cell of its own frame and one round itself, and then a cycle
 in the slot's look-ahead stage. The protected-class frames of other ports can be appended ahead of
-it, one per cycle, and four cycles of pipeline follow. A frame that the port chose before the append is the one frame already in transmission.
+it, one per cycle, and four cycles of pipeline follow. The frame that the port last chose before
+the append is the one frame already in transmission.
 
-Let t0 be the cycle in which the port accepts the tlast of the frame it is sending at T, or T when it
-is sending none. The frame that the port starts next counts as already in transmission when t0 is
-no later than T + A and its first beat comes at most 43 cycles after t0, the turnover bound of
-Egress streams. E is the tlast of that frame, or t0 when there is no such frame. The protected
-frame's first beat has tvalid high within 64 cycles after E, counting only cycles in which the port
-has ``egress_pause`` low and ``m_axis_tready`` high.
+Let E be the tlast of the last frame other than the protected one that the port chose in cycle
+T + A or earlier, or T when there is none. The protected frame's first beat has tvalid high within
+64 cycles after E, counting only cycles in which the port has ``egress_pause`` low and
+``m_axis_tready`` high.
 
 Admission
 ---------
@@ -469,7 +472,8 @@ ERROR_KEEP[p]      0x2010 + 32p   RWC    [31:0] keep errors                     
 
 RESERVE resets to NUM_CELLS / (8 x NUM_PORTS) for protected-class queues (32 cells in V16, 64 in
 V8) and to 0 for the others, so the block works with no APB access. A QUANTUM write below 2,048
-stores 2,048.
+stores 2,048. The Max field of MAX_QUEUE can name any queue while key[Max] is 0. HELD_CELLS and
+HELD_ENTRIES read 8,191 while the amount they show is larger.
 
 RWC registers are statistics. They count up and stop at their largest value. A write of any value
 clears a counter to zero, and an event in the cycle of the clear is counted after it. A write to a
@@ -622,8 +626,8 @@ end at the cycle end, so entries after it in the list are cut from that cycle an
 gates stay until the cycle restarts. The next cycle then starts at the old cycle end.
 
 The schedule moves in steps, one per clock cycle. Let T(k) be time_ns in cycle k. The step on T(k)
-sees every register write that completed in cycle k or earlier and does at most one of these, in
-this order:
+sees every register write that completed in cycle k or earlier, and a HOLD_ADVANCE or
+RELEASE_ADVANCE write that completed in cycle k + 1. It does at most one of these, in this order:
 
 1. Switch. A pending list change whose change time X is known, with ``T(k) >= X``, makes the admin
    list the oper list. Entry 0 of the new list starts a cycle at S = X.
@@ -663,6 +667,8 @@ B, the wire time still owed by frames already started on it. A start adds its W(
 by 15.625 ns (one clock cycle) every cycle, never below zero. With preemption enable set the express
 and the preemptable MAC are two links. With it clear they are one link, and a start on either MAC
 adds to the same B.
+When preemption enable changes, the one link keeps the express link's B, and the preemptable link's
+B is kept apart and goes on falling.
 
 A start in cycle n is judged with the B that has fallen for every cycle before n but not for cycle
 n. At the end of cycle n, B first falls by 15.625 ns (never below zero) and then the W(L) of every
@@ -689,6 +695,8 @@ A negative open time counts as zero, and an open time of 131,071 ns or more coun
 The guard band admits a frame when ``W(L) + B <= open time``, with B rounded up to whole
 nanoseconds. A frame that fills the open time exactly is admitted, and an unlimited open time admits
 every frame.
+A frame whose W(L) exceeds every open time that its class gets waits, and holds its class, until the
+list or gate enable changes.
 
 For example, with a cycle of entries of 2,000, 3,000, 2,000 and 5,000 ns in which class 3 is open
 in entries 2, 3 and 0 and closed in entry 1, the open time of class 3 at 1,500 ns into entry 2 is
@@ -765,7 +773,8 @@ The engine serves one computation at a time:
 * a realignment that finds a list change computing waits for it in the same way, with its gates
   closed, and uses T(s) of the step in which it takes the engine;
 * when both ask in the same step, the list change takes the engine first;
-* a switch ends a realignment that waits or computes.
+* a switch ends a realignment that waits or computes;
+* clearing gate enable stops a computation on the engine and frees it.
 
 While the change is pending the block also fills the open-time table of the new list (see Guard
 band), which is done before X can be known. The running list keeps
@@ -776,7 +785,9 @@ A CONFIG_CHANGE write of 1 fails with PSLVERR and changes nothing when gate enab
 change is pending, or when ADMIN_LIST_LENGTH or ADMIN_CYCLE_TIME is zero. A write of 0 does nothing.
 
 At the switch the whole admin table is copied to the oper entries, and ADMIN_BASE_TIME,
-ADMIN_CYCLE_TIME and ADMIN_LIST_LENGTH to the oper registers.
+ADMIN_CYCLE_TIME and ADMIN_LIST_LENGTH to the oper registers. After a switch in the step on T(k),
+CONFIG_CHANGE reads 0 for a read set up in cycle k + 2, and from then on the oper registers hold
+the new list and admin writes are taken.
 
 Time steps
 ~~~~~~~~~~
@@ -854,9 +865,11 @@ GUARD_BAND_WAITS[c]   0x1004 + 16c   RWC    [31:0] frames held back by the guard
 LENGTH_MISMATCH[c]    0x1008 + 16c   RWC    [31:0] frames whose length differed           0
 ===================== ============== ====== ============================================= =============
 
-Gate-state bits at and above NUM_CLASSES read as zero. An ADMIN_LIST_LENGTH write above LIST_DEPTH
-stores LIST_DEPTH. STATUS bits 15:8 read 0 without an oper list. The RWC counters behave as the
-traffic manager's statistics.
+Gate-state bits at and above NUM_CLASSES read as zero. An ADMIN_LIST_LENGTH write whose 32-bit
+value is above LIST_DEPTH (0x10A, for example) stores LIST_DEPTH. A read of STATUS set up in cycle S
+shows oper list valid and the running entry as the step on T(S - 2) left them, and ``preempt_hold``
+of cycle S. STATUS bits 15:8 read 0 without an oper list. The RWC counters behave as the traffic
+manager's statistics.
 
 * TX_FRAMES[c] counts class c frames whose tlast beat was taken by a MAC.
 * GUARD_BAND_WAITS[c] counts a frame once, in the first cycle in which it is offered with no frame of
@@ -1120,13 +1133,15 @@ decision cycle d of a frame of the same stream:
 * the decision uses the old GEN_SEQ, STREAM_CONTROL and recovery state,
 * after the edge, GEN_SEQ holds the written value (the decision's advance is lost),
 * after a STREAM_CONTROL write that restarts recovery (see the register map), the stream has the new
-  control value and has taken a recovery reset (the decision's update is lost), and a timeout due
-  in that cycle counts no reset,
+  control value and has taken a recovery reset (the decision's update is lost),
 * after any other STREAM_CONTROL write, the stream keeps the decision's update with its history
   refitted to the new length and the timer holds the written T. A timeout due in that cycle is
   taken and counted unless the decision passed a frame of the stream, which wins as in Reset
   timeout,
 * the decision's counter events count, as in any other cycle.
+
+A timeout due in the cycle of a STREAM_CONTROL write that restarts recovery counts no reset, whether
+or not a decision meets the write.
 
 A clear of a counter at the end of cycle w keeps the events counted at that edge, so it leaves the
 events of decisions in cycle w - 1 and later. A read returns the register as it stood in the first
@@ -1156,7 +1171,10 @@ input beat was taken. Once the frame has started to leave, m_axis_tvalid is high
 from T + 3 until its tlast beat is taken, except for that one cycle of a stripped frame, so an
 output frame stalls for at most two cycles after its input tlast. A frame that has not started by
 its decision cycle d has its first beat valid in cycle d + 2 when the frames ahead of it on the port
-have left by cycle d.
+have left by cycle d. A discarded frame leaves one beat per cycle as its beats arrive. A frame
+behind discarded frames has its first beat valid at most three cycles plus one per discarded beat
+after the latest of d, the tlast of the frame ahead of the discarded frames and their last input
+beat.
 
 APB
 ---
