@@ -111,23 +111,32 @@ package mlw_tb_pkg;
 
   // PROTECTED-CLASS WINDOW
   // E for a protected frame whose last ingress beat came in cycle t, from the first beats and
-  // tlasts of the port's earlier frames (a start below zero marks an unused entry). The frame sent
-  // at t ends at t0. The next one was chosen before the append, so it counts as already in
-  // transmission, when t0 comes by t + append_bound and it starts within gap cycles of t0.
+  // tlasts of the port's earlier frames (a start below zero marks an unused entry). A port chooses
+  // its next frame at the tlast of the one it sends, so each frame that starts within gap cycles of
+  // a tlast that came by t + append_bound was chosen by then and counts as already in transmission.
   function automatic longint protected_window_end(longint t, longint append_bound, longint gap,
                                                   longint starts[$], longint ends[$]);
-    longint t0 = t;
-    int next = -1;
+    longint e = t;
+    bit idle = 1'b1;
+    int next;
     foreach (starts[i]) begin
-      if (starts[i] >= 0 && starts[i] <= t && t <= ends[i]) t0 = ends[i];
-    end
-    foreach (starts[i]) begin
-      if (starts[i] > t0 || (t0 == t && starts[i] >= t)) begin
-        if (next < 0 || starts[i] < starts[next]) next = i;
+      if (starts[i] >= 0 && starts[i] <= t && t <= ends[i]) begin
+        e = ends[i];
+        idle = 1'b0;
       end
     end
-    if (next >= 0 && t0 <= t + append_bound && starts[next] <= t0 + gap) return ends[next];
-    return t0;
+    do begin
+      next = -1;
+      foreach (starts[i]) begin
+        if (starts[i] > e || (idle && starts[i] >= t)) begin
+          if (next < 0 || starts[i] < starts[next]) next = i;
+        end
+      end
+      if (next < 0 || e > t + append_bound || starts[next] > e + gap) break;
+      e = ends[next];
+      idle = 1'b0;
+    end while (1);
+    return e;
   endfunction
 
   function automatic int beat_count(int length);
