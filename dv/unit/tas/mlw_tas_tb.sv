@@ -1690,7 +1690,7 @@ module mlw_tas_tb;
   // MAIN
   initial begin
     time_ns = 64'd1_000_000;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1708,6 +1708,9 @@ module mlw_tas_tb;
                          operation: '{default: 0}});
     if (!$value$plusargs("test=%s", test_name)) test_name = "tas_two_entry_list";
 
+    // Reset falls after time 0, so the asynchronous reset sees an edge whatever the random initial
+    // state of the flops. A reset already low at time 0 would wait for the first clock edge.
+    #1;
     reset_block();
     // Each test runs in a fork of its own, which Verilator compiles as a coroutine of its own
     case (test_name)
