@@ -670,6 +670,11 @@ frame started in cycle n is added, so a new frame's wire time starts to fall in 
 start. In symbols, ``B(n+1) = max(B(n) - 15.625, 0) + sum of W(L) started in cycle n``, with B kept
 exactly in eighths of a nanosecond.
 
+B is kept in 67 bits and stops at 2^64 ns less one eighth. Frames whose tuser gives their own length
+raise B by at most 656.375 ns a cycle, so B reaches the cap only after 13.9 years of starts under an
+unlimited open time (101 days with tuser lengths of 4,095), and a B that reached it falls to zero
+early by the excess.
+
 The open time of class c at the step on T(k) is the time from T(k) until its gate next closes,
 counted across entries. While the gate is open, with E the end of the entry that runs after the
 step's own action:

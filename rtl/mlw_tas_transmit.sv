@@ -43,7 +43,10 @@ module mlw_tas_transmit
   localparam int unsigned NUM_MACS = 2;
   localparam int unsigned MAC_PREEMPTABLE = 1;
   localparam logic [BYTES_W-1:0] BYTES_MAX = '1;
-  localparam int unsigned BUSY_W = OPEN_W + 3;  // eighths of a nanosecond
+  localparam int unsigned BUSY_W = TIME_W + 3;  // eighths of a nanosecond, the range of time_ns
+  localparam int unsigned BUSY_NS_W = OPEN_W + 1;  // compared busy time, saturated
+  localparam int unsigned ADDED_W = WIRE_W + 4;  // eighths of two wire times
+  localparam int unsigned UPPER_W = BUSY_W - ADDED_W;
   localparam logic [BUSY_W-1:0] EIGHTHS_PER_CYCLE = BUSY_W'(125);  // 15.625 ns at 64 MHz
 
   typedef struct packed {
@@ -60,14 +63,20 @@ module mlw_tas_transmit
   // time after the cycle's own fall, so its first fall is in the cycle after the start. Without
   // preemption both MACs share one link, kept in entry 0.
   logic [NUM_MACS-1:0][BUSY_W-1:0] link_busy;
-  logic [NUM_MACS-1:0][OPEN_W-1:0] link_busy_ns;
+  logic [NUM_MACS-1:0][BUSY_NS_W-1:0] link_busy_ns;
   logic [NUM_MACS-1:0] link_of_mac;
 
   assign link_of_mac = {csr_preemption_enable, 1'b0};
 
+  // Every limited open time is below 2^OPEN_W ns, so a busy time saturated above it refuses the
+  // same frames as the whole value and keeps the wide register out of the guard band compare.
   always_comb begin
     for (int link = 0; link < NUM_MACS; link++) begin
-      link_busy_ns[link] = link_busy[link][BUSY_W-1:3] + OPEN_W'(link_busy[link][2:0] != '0);
+      logic [BUSY_NS_W:0] rounded;
+      rounded = (BUSY_NS_W + 1)'(link_busy[link][BUSY_NS_W+2:3]) +
+          (BUSY_NS_W + 1)'(link_busy[link][2:0] != '0);
+      link_busy_ns[link] = (link_busy[link][BUSY_W-1:BUSY_NS_W+3] != '0 || rounded[BUSY_NS_W]) ?
+          '1 : rounded[BUSY_NS_W-1:0];
     end
   end
 
@@ -95,8 +104,9 @@ module mlw_tas_transmit
       limit = schedule_transmit_open_s3[class_index];
       guard_ok[class_index] = (preemptable[class_index] && csr_preemption_enable &&
           schedule_transmit_hold_close_s3) || limit == OPEN_MAX ||
-          (OPEN_W + 1)'(needed) + (OPEN_W + 1)'(link_busy_ns[link_of_mac[preemptable[class_index]]])
-          <= (OPEN_W + 1)'(limit);
+          (BUSY_NS_W + 1)'(needed) +
+          (BUSY_NS_W + 1)'(link_busy_ns[link_of_mac[preemptable[class_index]]]) <=
+          (BUSY_NS_W + 1)'(limit);
       offered[class_index] = s_axis_tvalid[class_index] && !in_progress[class_index];
       eligible[class_index] = offered[class_index] && schedule_transmit_gates_s3[class_index] &&
           guard_ok[class_index] && !schedule_transmit_blocked_s3 &&
@@ -189,21 +199,47 @@ module mlw_tas_transmit
     end
   end
 
+  // BUSY TIME UPDATE
+  // The fall and the upper increment use the register alone. The late wire time of a start is
+  // added to the low ADDED_W bits only, and their carry selects the upper bits, which keeps the
+  // wide register off the start path.
+  logic [NUM_MACS-1:0][ BUSY_W-1:0] link_fallen;
+  logic [NUM_MACS-1:0][UPPER_W-1:0] link_upper_next;
+  logic [NUM_MACS-1:0][ADDED_W-1:0] link_added;
+  logic [NUM_MACS-1:0][ BUSY_W-1:0] link_busy_next;
+
+  always_comb begin
+    for (int link = 0; link < NUM_MACS; link++) begin
+      logic [ADDED_W:0] low;
+
+      link_fallen[link] = (link_busy[link] > EIGHTHS_PER_CYCLE) ?
+          link_busy[link] - EIGHTHS_PER_CYCLE : '0;
+      link_upper_next[link] = link_fallen[link][BUSY_W-1:ADDED_W] + UPPER_W'(1);
+
+      link_added[link] = '0;
+      for (int mac_index = 0; mac_index < NUM_MACS; mac_index++) begin
+        if (start[mac_index] && link_of_mac[mac_index] == link[0]) begin
+          link_added[link] = link_added[link] +
+              ADDED_W'({wire_time(s_axis_tuser[winner[mac_index]]), 3'b000});
+        end
+      end
+
+      low = (ADDED_W + 1)'(link_fallen[link][ADDED_W-1:0]) + (ADDED_W + 1)'(link_added[link]);
+      if (!low[ADDED_W]) begin
+        link_busy_next[link] = {link_fallen[link][BUSY_W-1:ADDED_W], low[ADDED_W-1:0]};
+      end else if (link_upper_next[link] == '0) begin
+        link_busy_next[link] = '1;
+      end else begin
+        link_busy_next[link] = {link_upper_next[link], low[ADDED_W-1:0]};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_busy <= '0;
     end else begin
-      for (int link = 0; link < NUM_MACS; link++) begin
-        logic [BUSY_W:0] owed;
-        owed = (link_busy[link] > EIGHTHS_PER_CYCLE) ?
-            (BUSY_W + 1)'(link_busy[link] - EIGHTHS_PER_CYCLE) : '0;
-        for (int mac_index = 0; mac_index < NUM_MACS; mac_index++) begin
-          if (start[mac_index] && link_of_mac[mac_index] == link[0]) begin
-            owed = owed + (BUSY_W + 1)'({wire_time(s_axis_tuser[winner[mac_index]]), 3'b000});
-          end
-        end
-        link_busy[link] <= (owed > (BUSY_W + 1)'({BUSY_W{1'b1}})) ? '1 : BUSY_W'(owed);
-      end
+      link_busy <= link_busy_next;
     end
   end
 

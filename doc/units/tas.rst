@@ -70,10 +70,21 @@ The guard band needs ``W(L) + B <= open time``. We split it over the pipeline:
 * the registered per-class open times, with the gates, feed stage 3, where each class compares its
   W(L) (a 12-bit add and a shift, from tuser) plus the link busy time with its open time.
 
-The busy time of each link is kept in eighths of a nanosecond. It falls by 125 at the end of every
-cycle and then takes the wire time of the cycle's starts, so a frame's wire time first falls in the
-cycle after its start. It measures wire time in real time and does not follow steps of
-``time_ns``. The start decision, the busy update and the forwarding select all sit in stage 3.
+The busy time of each link is kept in eighths of a nanosecond, in 67 bits, which gives it the range
+of ``time_ns``. It falls by 125 at the end of every cycle and then takes the wire time of the
+cycle's starts, so a frame's wire time first falls in the cycle after its start. It measures wire
+time in real time and does not follow steps of ``time_ns``. The start decision, the busy update and
+the forwarding select all sit in stage 3.
+
+We keep the wide register off the start path in two ways:
+
+* the compare takes the busy time rounded up to nanoseconds and saturated to 18 bits. Every limited
+  open time is below 131,071 ns, so the saturated value refuses exactly the frames that the whole
+  value refuses;
+* the fall and the increment of the upper 47 bits are formed from the register alone. The start's
+  wire time is added to the low 20 bits, and their carry selects the upper bits or their increment.
+
+The start path therefore sees only a 20-bit add and a 19-bit compare of the busy time.
 
 Open-time table
 ---------------
@@ -114,5 +125,5 @@ Verification
 
 The directed tests in ``dv/unit/tas`` work out every expected cycle from the specification's rules
 and the recorded ``time_ns`` of each cycle (``make test DIR=dv/unit/tas``). The bound checker
-``mlw_tas_checker`` asserts the stream handshakes, one frame at a time per MAC and that no start
-happens on a closed gate.
+``mlw_tas_checker`` asserts the stream handshakes, one frame at a time per MAC, that no start
+happens on a closed gate and that a lone start adds its whole wire time to the busy time.

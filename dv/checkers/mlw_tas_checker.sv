@@ -5,7 +5,8 @@ module mlw_tas_checker
   parameter int unsigned NUM_CLASSES = 8,
   localparam int unsigned CLASS_W = $clog2(NUM_CLASSES),
   localparam int unsigned NUM_MACS = 2,
-  localparam int unsigned BUSY_W = OPEN_W + 3
+  localparam int unsigned BUSY_W = TIME_W + 3,
+  localparam int unsigned BUSY_NS_W = OPEN_W + 1
 ) (
   input logic clk,
   input logic rst_n,
@@ -30,7 +31,7 @@ module mlw_tas_checker
   input open_t [NUM_CLASSES-1:0] schedule_transmit_open_s3,
   input logic schedule_transmit_hold_close_s3,
   input logic [NUM_MACS-1:0][BUSY_W-1:0] link_busy,
-  input logic [NUM_MACS-1:0][OPEN_W-1:0] link_busy_ns,
+  input logic [NUM_MACS-1:0][BUSY_NS_W-1:0] link_busy_ns,
   input logic [NUM_MACS-1:0] link_of_mac,
 
   // SCHEDULE
@@ -119,18 +120,31 @@ module mlw_tas_checker
     else $error("MAC %0d started class %0d past its guard band", mac_index, winner[mac_index]);
   end
 
-  // A lone start on an idle link owes its whole wire time in the next cycle
+  // A lone start adds its whole wire time to the busy time after one cycle's fall, with nothing
+  // lost however large the busy time grows below its top bit
   logic lone_mac;
   logic [BUSY_W-1:0] lone_wire;
+  logic [NUM_MACS-1:0][BUSY_W-1:0] fallen;
+  logic [NUM_MACS-1:0][BUSY_W-3:0] rounded_ns;
 
   assign lone_mac = start[1];
   assign lone_wire = BUSY_W'({wire_time(s_axis_tuser[winner[lone_mac]]), 3'b000});
 
   for (genvar link = 0; link < NUM_MACS; link++) begin : g_link
+    assign fallen[link] = (link_busy[link] > BUSY_W'(125)) ? link_busy[link] - BUSY_W'(125) : '0;
+    assign rounded_ns[link] = (BUSY_W - 2)'(link_busy[link] >> 3) +
+        (BUSY_W - 2)'(link_busy[link][2:0] != '0);
+
     assert property (@(posedge clk) disable iff (!rst_n)
-        link_busy[link] == '0 && $onehot(start) && link_of_mac[lone_mac] == link[0] |=>
-        link_busy[link] == $past(lone_wire))
-    else $error("link %0d busy time fell in the start cycle", link);
+        !link_busy[link][BUSY_W-1] && $onehot(start) && link_of_mac[lone_mac] == link[0] |=>
+        link_busy[link] == $past(fallen[link] + lone_wire))
+    else $error("link %0d busy time did not take the start's whole wire time", link);
+
+    // The compared busy time is the rounded-up nanoseconds, or all ones at and above its range
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_busy_ns[link] == ((rounded_ns[link] >= (BUSY_W - 2)'({BUSY_NS_W{1'b1}})) ?
+        {BUSY_NS_W{1'b1}} : BUSY_NS_W'(rounded_ns[link])))
+    else $error("link %0d compared busy time is not the busy time", link);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         start == '0 |=> link_busy[link] <= $past(link_busy[link]))

@@ -119,6 +119,7 @@ module mlw_tas_tb;
   // fraction is set, and a requested jump once.
   longint time_history[HISTORY];
   bit hold_history[HISTORY];
+  logic [NUM_CLASSES-1:0] valid_history[HISTORY];
   int unsigned step_ns = 16;
   bit fraction = 1'b0;
   longint fraction_origin;
@@ -141,6 +142,7 @@ module mlw_tas_tb;
   always @(posedge clk) begin
     time_history[cycle % HISTORY] = longint'(time_ns);
     hold_history[cycle % HISTORY] = preempt_hold;
+    valid_history[cycle % HISTORY] = s_axis_tvalid;
     cycle <= cycle + 1;
     if (jump_ns != 0) begin
       time_ns <= time_ns + time_ns_t'(jump_ns);
@@ -1687,6 +1689,59 @@ module mlw_tas_tb;
     check_counters();
   endtask
 
+  // Five one-beat frames declaring 4,095 bytes on a class that is always open owe more wire time
+  // than the open-time range. A class 0 frame must then wait for the whole busy time to fall.
+  task automatic long_busy_time();
+    int gates[] = '{'hFF, 'h80, 'hFF, 'hFF};
+    int operation[] = '{SET_GATES, SET_GATES, SET_GATES, SET_GATES};
+    int interval[] = '{2000, 3000, 2000, 5000};
+    longint change_at;
+    longint busy = 0;  // eighths of a nanosecond
+    longint peak = 0;
+    int expected_start = -1;
+    int first;
+    int offered;
+
+    set_control(1'b1, 1'b0);
+    change_list(4, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 12000,
+                change_at);
+    wait_switch(change_at, 4, 12000);
+    for (int index = 0; index < 5; index++) push_frame(7, 8, 4095);
+    source_enable[7] = 1'b1;
+    while (start_cycle[7].size() < 5) @(posedge clk);
+    push_frame(0, 60, 60);
+    source_enable[0] = 1'b1;
+    wait_cycles(12000);
+
+    // Busy time by the rule from the recorded starts, up to the first cycle in which the class 0
+    // frame is offered and fits its open time. The frame stays offered until it starts.
+    first = start_cycle[7][0];
+    offered = first;
+    while (offered < cycle && !valid_history[offered % HISTORY][0]) offered++;
+    for (int n = first; n < cycle - 2 && expected_start < 0; n++) begin
+      if (n >= offered &&
+          wire_ns(60) + (busy + 7) / 8 <= open_time(time_of(n - DECISION_LAG), 0)) begin
+        expected_start = n;
+      end
+      busy = (busy > 125) ? busy - 125 : 0;
+      foreach (start_cycle[7][index]) begin
+        if (start_cycle[7][index] == n) busy += 8 * wire_ns(4095);
+      end
+      if (busy > peak) peak = busy;
+    end
+    if (peak / 8 <= OPEN_UNLIMITED) fail($sformatf("busy time peaked at only %0d ns", peak / 8));
+    if (expected_start < 0) fail("class 0 frame never fits within the run");
+    if (first_start(0, first) != expected_start) begin
+      fail($sformatf("class 0 started at cycle %0d, %0d expected, %0d ns busy at its peak",
+                     first_start(0, first), expected_start, peak / 8));
+    end
+
+    set_control(1'b0, 1'b0);
+    drain(150000);
+    check_all_sent();
+    check_counters();
+  endtask
+
   // MAIN
   initial begin
     time_ns = 64'd1_000_000;
@@ -1735,6 +1790,7 @@ module mlw_tas_tb;
       "tas_busy_time": fork busy_time(); join
       "tas_step_sizes": fork step_sizes(); join
       "tas_engine_arbitration": fork engine_arbitration(); join
+      "tas_long_busy_time": fork long_busy_time(); join
       default: fail("unknown test");
     endcase
     $display("%s: %0d express and %0d preemptable frames", test_name, starts_on_mac[0],
