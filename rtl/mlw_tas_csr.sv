@@ -217,20 +217,32 @@ module mlw_tas_csr
       (pwrite && access_decode.admin && change_pending) ||
       (pwrite && change_refused);
 
+  // EVENT STAGE
+  // Events are registered once, as in the traffic manager's statistics. A read then shows the
+  // events of the cycles before its setup cycle, a clear overrides only the previous cycle's
+  // event, and an event in the cycle of the clear lands after it.
+  logic [NUM_CLASSES-1:0][STATISTICS-1:0] event_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_p1 <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        event_p1[class_index] <= {
+          transmit_csr_length_mismatch[class_index],
+          transmit_csr_guard_wait[class_index],
+          transmit_csr_frame[class_index]
+        };
+      end
+    end
+  end
+
   // STATISTICS
   logic [NUM_CLASSES-1:0][STATISTICS-1:0][APB_DATA_W-1:0] statistic;
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
-    logic [STATISTICS-1:0] events;
     logic [STATISTICS-1:0] clears;
 
-    assign events = {
-      transmit_csr_length_mismatch[class_index],
-      transmit_csr_guard_wait[class_index],
-      transmit_csr_frame[class_index]
-    };
-
-    // A clear drops the event of its own cycle
     always_comb begin
       for (int kind = 0; kind < STATISTICS; kind++) begin
         clears[kind] = write_pending && access_decode.group == GROUP_STATISTIC &&
@@ -245,7 +257,7 @@ module mlw_tas_csr
           .clk   (clk),
           .rst_n (rst_n),
           .clear (clears[kind]),
-          .amount(events[kind] && !clears[kind]),
+          .amount(event_p1[class_index][kind] && !clears[kind]),
           .count (statistic[class_index][kind])
       );
     end

@@ -120,6 +120,15 @@ preparation and the APB read both read the oper list in the same cycle, and the 
 an AND over every admin entry, neither of which a one-read-port RAM gives. At 5,376 bits in two
 arrays each list is also near the size at which the wrapper would map to flops anyway.
 
+Statistics
+----------
+
+Each class has its TX_FRAMES, GUARD_BAND_WAITS and LENGTH_MISMATCH counters on the shared
+``mlw_stat_counter``. The events pass one register stage (``event_p1``) before the counters, as in
+the traffic manager. A read takes its data in the first access cycle, so it shows the events up to
+the cycle before its setup. A clear overrides only the event of the cycle before it, and the event
+of the clear's own cycle is counted after the clear.
+
 Verification
 ------------
 

@@ -329,6 +329,7 @@ module mlw_tas_tb;
 
   // MAC SINKS
   int ready_percent[NUM_MACS];
+  int ready_cycle[NUM_MACS];  // when not negative, tready is high in this cycle only
   bit sink_in_frame[NUM_MACS];
   int sink_class[NUM_MACS];
   int sink_beat[NUM_MACS];
@@ -414,7 +415,11 @@ module mlw_tas_tb;
             void'(expected[c].pop_front());
           end
         end
-        m_axis_tready[m] <= ($urandom_range(99) < ready_percent[m]);
+        if (ready_cycle[m] >= 0) begin
+          m_axis_tready[m] <= cycle + 1 == ready_cycle[m];
+        end else begin
+          m_axis_tready[m] <= ($urandom_range(99) < ready_percent[m]);
+        end
       end
     end
   end
@@ -1742,6 +1747,139 @@ module mlw_tas_tb;
     check_counters();
   endtask
 
+  // Runs one transfer whose setup phase falls in the planned cycle
+  task automatic access_from(bit write, logic [15:0] address, int setup, output logic [31:0] data);
+    bit error;
+    int done;
+    @(negedge clk);
+    if (cycle >= setup) fail("transfer planned too late");
+    while (cycle < setup - 1) @(negedge clk);
+    apb_access(write, address, '0, data, error, done);
+    if (error || done != setup + 2) begin
+      fail($sformatf("transfer set up in cycle %0d, %0d planned", done - 2, setup));
+    end
+  endtask
+
+  // The express MAC takes the tlast of a held one-beat class 5 frame in cycle t only. Returns the
+  // count after a read set up in cycle t + offset, or after a clear completing then.
+  task automatic held_frame_point(logic [15:0] address, int declared, bit clear, int offset,
+                                  output logic [31:0] data);
+    int t;
+
+    write_register(address, 32'd0);
+    push_frame(5, 8, declared);
+    source_enable[5] = 1'b1;
+    while (!sink_in_frame[0]) @(posedge clk);
+    @(negedge clk);
+    t = cycle + 12;
+    ready_cycle[0] = t;
+    if (clear) begin
+      access_from(1'b1, address, t + offset - 2, data);
+    end else begin
+      access_from(1'b0, address, t + offset, data);
+    end
+    while (expected[5].size() > 0) @(posedge clk);
+    if (clear) read_register(address, data);
+  endtask
+
+  // A one-beat frame declaring 4,095 bytes offered in cycle t on a gate open for less than its wire
+  // time is held back there, which is its GUARD_BAND_WAITS event
+  task automatic guard_wait_point(int c, bit clear, int offset, output logic [31:0] data);
+    logic [15:0] address = COUNTERS + 16'(16 * c + GUARD_BAND_WAITS);
+    int t;
+
+    push_frame(c, 8, 4095);
+    @(negedge clk);
+    t = cycle + 12;
+    fork
+      begin
+        while (cycle < t - 1) @(negedge clk);
+        source_enable[c] = 1'b1;
+      end
+      if (clear) begin
+        access_from(1'b1, address, t + offset - 2, data);
+      end else begin
+        access_from(1'b0, address, t + offset, data);
+      end
+    join
+    wait_cycles(4);
+    if (valid_history[(t - 1) % HISTORY][c] || !valid_history[t % HISTORY][c] ||
+        open_time(time_of(t - DECISION_LAG), c) == 0) begin
+      fail($sformatf("class %0d frame not offered on an open gate in cycle %0d", c, t));
+    end
+    if (clear) read_register(address, data);
+  endtask
+
+  // A read set up in cycle t + offset shows an event of cycle t when offset > 0, and a clear
+  // completing in cycle t + offset leaves it counted when offset <= 0
+  function automatic string sweep_expected(bit clear);
+    string text = "";
+    for (int offset = -3; offset <= 3; offset++) begin
+      text = {text, $sformatf(" %0d", (clear && offset <= 0) || (!clear && offset > 0))};
+    end
+    return text;
+  endfunction
+
+  task automatic check_sweep(string counter, bit clear, string seen);
+    string action = "read";
+    if (clear) action = "cleared";
+    if (seen != sweep_expected(clear)) begin
+      fail($sformatf("%s %s from t - 3 to t + 3 gives%s,%s expected", counter, action, seen,
+                     sweep_expected(clear)));
+    end
+  endtask
+
+  task automatic counter_timing();
+    int gates[] = '{'h7F, 'h00};
+    int operation[] = '{SET_GATES, SET_GATES};
+    int interval[] = '{30000, 10000};
+    longint change_at;
+    longint opens;
+    logic [31:0] data;
+    string seen;
+
+    // TX_FRAMES and LENGTH_MISMATCH with no list
+    ready_cycle[0] = 0;
+    for (int clear = 0; clear < 2; clear++) begin
+      seen = "";
+      for (int offset = -3; offset <= 3; offset++) begin
+        held_frame_point(COUNTERS + 16'(80 + TX_FRAMES), 8, clear[0], offset, data);
+        seen = {seen, $sformatf(" %0d", data)};
+      end
+      check_sweep("TX_FRAMES[5]", clear[0], seen);
+      seen = "";
+      for (int offset = -3; offset <= 3; offset++) begin
+        held_frame_point(COUNTERS + 16'(80 + LENGTH_MISMATCH), 9, clear[0], offset, data);
+        seen = {seen, $sformatf(" %0d", data)};
+      end
+      check_sweep("LENGTH_MISMATCH[5]", clear[0], seen);
+    end
+    ready_cycle[0] = -1;
+
+    // GUARD_BAND_WAITS, one class per point, and a new list for the clears because each frame
+    // waits only once
+    for (int clear = 0; clear < 2; clear++) begin
+      set_control(1'b1, 1'b0);
+      change_list(2, gates, operation, interval, aligned(longint'(time_ns)) + 16000, 40000,
+                  change_at);
+      wait_switch(change_at, 2, 40000);
+      opens = change_at;
+      while (opens + 1000 < longint'(time_ns)) opens += 40000;
+      while (longint'(time_ns) < opens + 1000) @(posedge clk);
+      for (int c = 0; c < NUM_CLASSES; c++) source_enable[c] = 1'b0;
+      seen = "";
+      for (int c = 0; c < 7; c++) begin
+        guard_wait_point(c, clear[0], c - 3, data);
+        seen = {seen, $sformatf(" %0d", data)};
+      end
+      if (longint'(time_ns) > opens + 30000 - 1000) fail("guard band points ran past entry 0");
+      check_sweep("GUARD_BAND_WAITS", clear[0], seen);
+      set_control(1'b0, 1'b0);
+      drain(150000);
+      check_all_sent();
+    end
+  endtask
+
   // MAIN
   initial begin
     time_ns = 64'd1_000_000;
@@ -1757,7 +1895,10 @@ module mlw_tas_tb;
     s_axis_tlast = '0;
     s_axis_tuser = '0;
     m_axis_tready = '0;
-    for (int m = 0; m < NUM_MACS; m++) ready_percent[m] = 100;
+    for (int m = 0; m < NUM_MACS; m++) begin
+      ready_percent[m] = 100;
+      ready_cycle[m] = -1;
+    end
     epochs.push_back('{from_time: 0, has_list: 1'b0, length: 0, cycle_time: 1, base: 0,
                        gates: '{default: 0}, interval: '{default: 0},
                          operation: '{default: 0}});
@@ -1791,6 +1932,7 @@ module mlw_tas_tb;
       "tas_step_sizes": fork step_sizes(); join
       "tas_engine_arbitration": fork engine_arbitration(); join
       "tas_long_busy_time": fork long_busy_time(); join
+      "tas_counter_timing": fork counter_timing(); join
       default: fail("unknown test");
     endcase
     $display("%s: %0d express and %0d preemptable frames", test_name, starts_on_mac[0],
