@@ -1563,14 +1563,15 @@ Sources and MACs
 Each class has a source that offers its frames in order, with tvalid held from the first beat to
 the last and a random gap between frames in most tests. tuser carries the stated length on the first
 beat and other bits, held while the beat waits, on later beats. The payload is the traffic manager's
-header and hash with the class in place of the port, so every byte names its frame and offset.
+header and hash with the class in place of the port, so every byte names its frame and offset. A
+test can hold a frame back until a chosen cycle.
 
-Each MAC has an eight-beat transmit FIFO and tready high while it has room. The wire runs at
-125 bytes per 64 cycles and adds preamble, padding to 60 bytes, FCS and gap. The express MAC goes
-first. Without preemption enable an express frame waits for a preemptable frame on the wire to end,
-and the preemptable MAC starts no frame under hold. With it set, the model of the MAC merge
-sublayer cuts a preemptable frame for a waiting express frame or for ``preempt_hold`` at the first
-byte that the fragment rules allow:
+Each MAC has an eight-beat transmit FIFO and tready high while it has room, or held low up to a
+cycle that the test chooses. The wire runs at 125 bytes per 64 cycles and adds preamble, padding to
+60 bytes, FCS and gap. The express MAC goes first. Without preemption enable an express frame waits
+for a preemptable frame on the wire to end, and the preemptable MAC starts no frame under hold.
+With it set, the model of the MAC merge sublayer cuts a preemptable frame for a waiting express
+frame or for ``preempt_hold`` at the first byte that the fragment rules allow:
 
 * a fragment ends only after at least 60 data bytes, so it is 64 bytes long with its mCRC;
 * at least 60 data bytes of the frame must be left, so the last fragment is 64 bytes long with
@@ -1613,9 +1614,14 @@ time in the specification.
 Each step leaves the gate states, the open time of every class, whether the next event is a known
 Set-And-Hold-MAC, the hold state and the running entry with its cycle start. The ports of cycle n
 are checked against the step on T(n-3). The model also keeps the busy time of each link in eighths
-of a nanosecond. A start in cycle n is judged with the busy time before the fall of cycle n, and at
-the end of the cycle the busy time falls by one clock cycle and then the starts of the cycle add
-their W(L). Without preemption enable a start counts on both MACs, because they share one link.
+of a nanosecond, with no upper limit. A start in cycle n is judged with the busy time before the
+fall of cycle n, and at the end of the cycle the busy time falls by one clock cycle and then the
+starts of the cycle add their W(L). Without preemption enable a start counts on both MACs, because
+they share one link.
+
+The model counts TX_FRAMES, GUARD_BAND_WAITS and LENGTH_MISMATCH in the cycle of their event. A
+counter read is given the model's value at the start of its setup cycle, before that cycle's
+events. A clear that completes in cycle w keeps the events of cycle w.
 
 Checks
 ~~~~~~
@@ -1633,7 +1639,8 @@ In every cycle after reset:
 * every beat on a MAC matches its frame in data, tkeep and tlast, so no frame is changed, and the
   frame table fails a frame that leaves twice or never;
 * PSLVERR of every write to a writable register matches the model, which refuses admin writes while
-  a change is pending and CONFIG_CHANGE writes that the specification refuses.
+  a change is pending and CONFIG_CHANGE writes that the specification refuses;
+* every counter read returns the model's value for its setup cycle.
 
 After traffic, gate enable is cleared, every frame must leave, and TX_FRAMES, GUARD_BAND_WAITS and
 LENGTH_MISMATCH of every class are read and compared with the model. CONFIG_CHANGE reads 1 while a

@@ -23,6 +23,7 @@ package mlw_tas_model_pkg;
   localparam int TAS_REG_TX_FRAMES = 'h0;
   localparam int TAS_REG_GUARD_BAND_WAITS = 'h4;
   localparam int TAS_REG_LENGTH_MISMATCH = 'h8;
+  localparam int TAS_COUNTERS = 3;
 
   // CONSTANTS
   localparam int TAS_MAX_CLASSES = 8;
@@ -36,6 +37,7 @@ package mlw_tas_model_pkg;
   localparam longint OPEN_UNLIMITED = 131_071;  // an open time this long admits every frame
   localparam longint CYCLE_EIGHTHS = 125;  // one clock cycle in eighths of a nanosecond
   localparam longint REALIGN_LEAD = 1_024;  // a realignment aims at the cycle of T(s) plus this
+  localparam longint COUNTER_MAX = 64'hFFFF_FFFF;
 
   typedef enum int {
     OP_SET_GATE_STATES = 0,
@@ -196,10 +198,10 @@ package mlw_tas_model_pkg;
     tas_step_t steps[longint];
     longint now;
 
-    // Counters since reset or clear
-    longint tx_frames[TAS_MAX_CLASSES];
-    longint guard_band_waits[TAS_MAX_CLASSES];
-    longint length_mismatch[TAS_MAX_CLASSES];
+    // Counters since reset or clear, by register offset / 4 and class
+    longint counts[TAS_COUNTERS][TAS_MAX_CLASSES];
+    longint event_cycle[TAS_COUNTERS][TAS_MAX_CLASSES];  // cycle of the latest event
+    longint cycle_events[TAS_COUNTERS][TAS_MAX_CLASSES];  // events in that cycle
 
     // Figures
     longint switches;
@@ -242,10 +244,12 @@ package mlw_tas_model_pkg;
       hold = 1'b0;
       busy = '{0, 0};
       steps.delete();
-      for (int c = 0; c < TAS_MAX_CLASSES; c++) begin
-        tx_frames[c] = 0;
-        guard_band_waits[c] = 0;
-        length_mismatch[c] = 0;
+      for (int i = 0; i < TAS_COUNTERS; i++) begin
+        for (int c = 0; c < TAS_MAX_CLASSES; c++) begin
+          counts[i][c] = 0;
+          event_cycle[i][c] = -1;
+          cycle_events[i][c] = 0;
+        end
       end
     endfunction
 
@@ -342,15 +346,42 @@ package mlw_tas_model_pkg;
           admin_list[entry].gates = data[7:0] & class_mask;
           admin_list[entry].operation = tas_operation_e'(data[9:8] == 3 ? 0 : data[9:8]);
         end
-      end else if (addr >= TAS_REG_CLASS_BASE) begin
-        entry = (addr - TAS_REG_CLASS_BASE) / TAS_REG_CLASS_STRIDE;
-        case ((addr - TAS_REG_CLASS_BASE) % TAS_REG_CLASS_STRIDE)
-          TAS_REG_TX_FRAMES: tx_frames[entry] = 0;
-          TAS_REG_GUARD_BAND_WAITS: guard_band_waits[entry] = 0;
-          TAS_REG_LENGTH_MISMATCH: length_mismatch[entry] = 0;
-          default: ;
-        endcase
+      end else if (counter_address(addr)) begin
+        clear_counter(addr, w);
       end
+    endfunction
+
+    // COUNTERS
+    function bit counter_address(int addr);
+      return addr >= TAS_REG_CLASS_BASE &&
+          addr < TAS_REG_CLASS_BASE + TAS_REG_CLASS_STRIDE * num_classes &&
+          (addr - TAS_REG_CLASS_BASE) % TAS_REG_CLASS_STRIDE < 4 * TAS_COUNTERS;
+    endfunction
+
+    function longint counter(int offset, int c);
+      return counts[offset/4][c];
+    endfunction
+
+    // The value a read shows, taken before the events of its setup cycle are counted
+    function longint counter_read(int addr);
+      int c = (addr - TAS_REG_CLASS_BASE) / TAS_REG_CLASS_STRIDE;
+      return counter((addr - TAS_REG_CLASS_BASE) % TAS_REG_CLASS_STRIDE, c);
+    endfunction
+
+    function void count_event(int offset, int c, longint n);
+      int i = offset / 4;
+      if (event_cycle[i][c] != n) cycle_events[i][c] = 0;
+      event_cycle[i][c] = n;
+      cycle_events[i][c]++;
+      if (counts[i][c] < COUNTER_MAX) counts[i][c]++;
+    endfunction
+
+    // A clear that completes in cycle w keeps the events of w, whether they were counted before
+    // or after the write in that cycle
+    function void clear_counter(int addr, longint w);
+      int c = (addr - TAS_REG_CLASS_BASE) / TAS_REG_CLASS_STRIDE;
+      int i = (addr - TAS_REG_CLASS_BASE) % TAS_REG_CLASS_STRIDE / 4;
+      counts[i][c] = (event_cycle[i][c] == w) ? cycle_events[i][c] : 0;
     endfunction
 
     // SCHEDULE STEPS

@@ -50,6 +50,7 @@ module mlw_tas_mac_merge
   int credit;
   int owner;  // MAC whose bytes are on the wire, or -1
   int express_wait;  // byte times an express frame has waited behind a preemptable fragment
+  longint ready_from[2];  // tready stays low in the cycles before this one
 
   // FIGURES AND COVER COUNTS
   longint underruns[2];
@@ -82,6 +83,11 @@ module mlw_tas_mac_merge
   // The testbench names the length of every frame that it sees start on a MAC
   function automatic void expect_frame(int m, int length);
     frame_lengths[m].push_back(length);
+  endfunction
+
+  // Hold tready of MAC m low up to the cycle before n, so that a waiting beat is taken in cycle n
+  function automatic void stall_until(int m, longint n);
+    ready_from[m] = n;
   endfunction
 
   function automatic bit has_frame(int m);
@@ -247,6 +253,7 @@ module mlw_tas_mac_merge
     hold_in_tail = 0;
     hold_stalls = 0;
     longest_express_wait = 0;
+    ready_from = '{0, 0};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -259,8 +266,9 @@ module mlw_tas_mac_merge
       take(PREEMPTABLE, preemptable_tvalid, preemptable_tready, preemptable_tkeep,
            preemptable_tlast);
       drain();
-      express_tready <= fifo_bytes[EXPRESS].size() < FIFO_BEATS;
-      preemptable_tready <= fifo_bytes[PREEMPTABLE].size() < FIFO_BEATS;
+      express_tready <= fifo_bytes[EXPRESS].size() < FIFO_BEATS && cycle + 1 >= ready_from[EXPRESS];
+      preemptable_tready <= fifo_bytes[PREEMPTABLE].size() < FIFO_BEATS &&
+          cycle + 1 >= ready_from[PREEMPTABLE];
     end
   end
 

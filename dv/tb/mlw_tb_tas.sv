@@ -22,6 +22,7 @@ module mlw_tb_tas
     int length;  // bytes in the beats
     int stated_length;  // tuser of the first beat
     bit preemptable;
+    longint offer_cycle;  // first cycle in which the source may offer it
     longint start_cycle;
     longint start_time;
     int epoch;
@@ -241,6 +242,13 @@ module mlw_tb_tas
   tas_frame on_mac[2];
   int receive_beat[2];
   int expected_start[2];
+  longint decided_busy[2];  // busy time in ns that judged the starts of the last cycle
+
+  // Counter reads
+  longint read_expected;  // the model's value in the setup cycle of the last counter read
+  longint read_setup_cycle;
+  longint apb_setup_cycle;  // of the last transfer
+  bit counter_sweep;  // the test compares its counter reads itself
 
   // COVER COUNTS
   longint cover_guard_band_edge;  // a frame started with at most 64 ns to spare
@@ -285,7 +293,7 @@ module mlw_tb_tas
       m = model.preemptable(c) ? PREEMPTABLE : EXPRESS;
       if (model.gate_open(c, n) && !model.guard_band_admits(c, f.stated_length, n)) begin
         cover_guard_band_wait++;
-        if (!offered_waited[c]) model.guard_band_waits[c]++;
+        if (!offered_waited[c]) model.count_event(TAS_REG_GUARD_BAND_WAITS, c, n);
         offered_waited[c] = 1'b1;
       end
       if (model.preemptable(c) && model.hold_output(n) && model.gate_open(c, n)) cover_hold_blocked++;
@@ -296,6 +304,7 @@ module mlw_tb_tas
     if (!model.preemption_enable && expected_start[EXPRESS] >= 0) expected_start[PREEMPTABLE] = -1;
     if (expected_start[EXPRESS] >= 0 && expected_start[PREEMPTABLE] >= 0) cover_both_start++;
     for (int m = 0; m < 2; m++) if (expected_start[m] >= 0) cover_start(m, expected_start[m], n);
+    for (int m = 0; m < 2; m++) decided_busy[m] = model.busy_ns(m);
     model.end_cycle(start_length(EXPRESS), start_length(PREEMPTABLE));
   endfunction
 
@@ -323,9 +332,8 @@ module mlw_tb_tas
       int c = expected_start[m];
       if (c < 0) begin
         if (on_mac[m] == null && m_axis_tvalid[m]) begin
-          fail($sformatf(
-               "%s MAC: tvalid at cycle %0d (time %0d ns) with no start due, the list allows none",
-               mac_name(m), n, model.now));
+          fail($sformatf("%s MAC: tvalid at cycle %0d (time %0d ns) with no start due, %s",
+                         mac_name(m), n, model.now, wait_reason(m, n - 1)));
         end
         continue;
       end
@@ -338,6 +346,28 @@ module mlw_tb_tas
       end
       start_frame(m, c, n);
     end
+  endfunction
+
+  // Why the highest offered head of MAC m did not start in cycle n
+  function automatic string wait_reason(int m, longint n);
+    tas_step_t s = model.deciding(n);
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      tas_frame f = offered[c];
+      string head;
+      longint need;
+      if (f == null || offered_beat[c] != 0) continue;
+      if ((model.preemptable(c) ? PREEMPTABLE : EXPRESS) != m) continue;
+      head = $sformatf("class %0d frame %0d", c, f.seq);
+      need = wire_time_ns(f.stated_length);
+      if (!s.gates[c]) return {head, " waits for its gate"};
+      if (s.blackout) return {head, " waits for the change time"};
+      if (model.preemptable(c) && model.hold_output(n)) return {head, " waits under hold"};
+      if (s.open_time[c] < OPEN_UNLIMITED && need + decided_busy[m] > s.open_time[c]) begin
+        return $sformatf("%s waits for the guard band, W(L) %0d ns + B %0d ns > open time %0d ns",
+                         head, need, decided_busy[m], s.open_time[c]);
+      end
+    end
+    return "no offered head may start";
   endfunction
 
   function automatic void start_frame(int m, int c, longint n);
@@ -390,7 +420,7 @@ module mlw_tb_tas
       f.delivered = 1'b1;
       frames_delivered++;
       bytes_delivered += f.length;
-      model.tx_frames[f.class_id]++;
+      model.count_event(TAS_REG_TX_FRAMES, f.class_id, cycle);
     end
   endfunction
 
@@ -410,7 +440,8 @@ module mlw_tb_tas
   function automatic void drive_source(int c);
     tas_frame f;
     if (offered[c] == null && source_gap[c] > 0) source_gap[c]--;
-    if (offered[c] == null && source_gap[c] == 0 && waiting[c].size() != 0) begin
+    if (offered[c] == null && source_gap[c] == 0 && waiting[c].size() != 0 &&
+        waiting[c][0].offer_cycle <= cycle + 1) begin
       offered[c] = waiting[c].pop_front();
       offered_beat[c] = 0;
       offered_waited[c] = 1'b0;
@@ -440,7 +471,7 @@ module mlw_tb_tas
     offered_beat[c]++;
     if (s_axis_tlast[c]) begin
       if (f.length != f.stated_length) begin
-        model.length_mismatch[c]++;
+        model.count_event(TAS_REG_LENGTH_MISMATCH, c, cycle);
         cover_length_mismatch++;
       end
       offered[c] = null;
@@ -472,6 +503,15 @@ module mlw_tb_tas
   function automatic void monitor();
     longint n = cycle;
     bit free_after[2];
+
+    // Counter reads show the events of the cycles before their setup cycle
+    if (psel && !penable) begin
+      apb_setup_cycle = n;
+      if (!pwrite && model.counter_address(int'(paddr) & 'hFFFC)) begin
+        read_expected = model.counter_read(int'(paddr) & 'hFFFC);
+        read_setup_cycle = n;
+      end
+    end
 
     if (preempt_hold !== model.hold_output(n)) begin
       fail($sformatf(
@@ -514,6 +554,11 @@ module mlw_tb_tas
     if (pwrite && model.writable(addr) && pslverr != model.write_refused(addr, pwdata)) begin
       fail($sformatf("APB write of %08h to %04h at cycle %0d: PSLVERR %0b, expected %0b", pwdata,
                      addr, n, pslverr, model.write_refused(addr, pwdata)));
+    end
+    if (!pwrite && !pslverr && !counter_sweep && model.counter_address(addr) &&
+        prdata != 32'(read_expected)) begin
+      fail($sformatf("APB read of %04h set up in cycle %0d: %0d, the model gives %0d", addr,
+                     read_setup_cycle, prdata, read_expected));
     end
     if (pwrite && !pslverr) begin
       model.write_register(addr, pwdata, n, longint'(time_ns));
@@ -800,12 +845,14 @@ module mlw_tb_tas
 
   task automatic check_counters();
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      expect_read(class_register(c, TAS_REG_TX_FRAMES), int'(model.tx_frames[c]), $sformatf(
-                  "TX_FRAMES[%0d]", c));
-      expect_read(class_register(c, TAS_REG_LENGTH_MISMATCH), int'(model.length_mismatch[c]),
-                  $sformatf("LENGTH_MISMATCH[%0d]", c));
-      expect_read(class_register(c, TAS_REG_GUARD_BAND_WAITS), int'(model.guard_band_waits[c]),
-                  $sformatf("GUARD_BAND_WAITS[%0d]", c));
+      expect_read(class_register(c, TAS_REG_TX_FRAMES), int'(model.counter(TAS_REG_TX_FRAMES, c)),
+                  $sformatf("TX_FRAMES[%0d]", c));
+      expect_read(class_register(c, TAS_REG_LENGTH_MISMATCH),
+                  int'(model.counter(TAS_REG_LENGTH_MISMATCH, c)), $sformatf(
+                  "LENGTH_MISMATCH[%0d]", c));
+      expect_read(class_register(c, TAS_REG_GUARD_BAND_WAITS),
+                  int'(model.counter(TAS_REG_GUARD_BAND_WAITS, c)), $sformatf(
+                  "GUARD_BAND_WAITS[%0d]", c));
     end
   endtask
 
@@ -1492,6 +1539,7 @@ module mlw_tb_tas
     steps_settled = 0;
     busy_admitted = 0;
     busy_refused = 0;
+    counter_sweep = 1'b0;
     watchdog_limit = 3_000_000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "none";
