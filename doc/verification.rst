@@ -1701,6 +1701,14 @@ tas_double_step_back       eight pairs of steps back by ten cycle times or more,
 tas_fragment_hold          preemptable frames of 100 to 500 bytes on classes 0 to 6 up to a hold entry
                            with HOLD_ADVANCE 150 ns, and class-7 express frames, so holds meet
                            fragments before their 60th byte, in the middle and in the last 60 bytes
+tas_busy_time_long         five one-beat class-7 frames with tuser 4,095 raise the busy time to about
+                           164,600 ns, then a 60-byte class-0 frame with at most 9,000 ns of open time
+                           must wait until the busy time has fallen to 8,328 ns
+tas_counter_timing         one class-5 event in a chosen cycle t, with a read set up and a clear
+                           completing in each cycle from t-3 to t+3, for TX_FRAMES, LENGTH_MISMATCH
+                           (a one-beat frame whose tlast waits for the express MAC's tready to rise in
+                           t) and GUARD_BAND_WAITS (a 4,000 ns frame first offered in t with less
+                           than that left of its window)
 tas_length_mismatch        a quarter of the frames with a wrong tuser length
 tas_reset_traffic          three resets under traffic, a frame offered and an APB read in the first
                            cycle after each

@@ -1427,6 +1427,187 @@ module mlw_tb_tas
     finish_test();
   endtask
 
+  // B by the rule in cycle n, in eighths of a nanosecond, from the starts of a burst on an idle link
+  function automatic longint rule_busy(tas_frame burst[$], longint n);
+    longint busy = 0;
+    for (longint k = burst[0].start_cycle; k < n; k++) begin
+      busy = (busy > CYCLE_EIGHTHS) ? busy - CYCLE_EIGHTHS : 0;
+      foreach (burst[i]) if (burst[i].start_cycle == k) busy += 8 * wire_time_ns(burst[i].stated_length);
+    end
+    return busy;
+  endfunction
+
+  // Cycles until a busy time in eighths has fallen to a limit in whole nanoseconds
+  function automatic longint cycles_to_fall(longint busy, longint limit);
+    return (busy > 8 * limit) ? (busy - 8 * limit + CYCLE_EIGHTHS - 1) / CYCLE_EIGHTHS : 0;
+  endfunction
+
+  // Five one-beat class-7 frames with tuser 4,095 raise B to about 164,600 ns on an express MAC
+  // that takes every beat at once. A class-0 frame of 672 ns must then wait until B has fallen to
+  // its open time, at most 9,000 ns, less its W(L).
+  task automatic test_busy_time_long();
+    tas_entry_t list[$];
+    tas_frame burst[$];
+    tas_frame probe;
+    longint last_start;
+    longint busy;
+    longint earliest;
+    longint latest;
+    longint window_cycles = (12_000 * 8 + CYCLE_EIGHTHS - 1) / CYCLE_EIGHTHS;
+    gap_percent = 0;
+    watchdog_limit = cycle + 40_000;
+    list.push_back('{OP_SET_GATE_STATES, 'hFF, 2_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h80, 3_000});
+    list.push_back('{OP_SET_GATE_STATES, 'hFF, 2_000});
+    list.push_back('{OP_SET_GATE_STATES, 'hFF, 5_000});
+    write_register(TAS_REG_FRAME_PREEMPTION, 0);
+    write_list(list, longint'(time_ns) + 10_000, 12_000);
+    write_register(TAS_REG_CONTROL, 1);
+    change_list();
+    wait_change_done();
+
+    for (int i = 0; i < 5; i++) burst.push_back(make_frame(7, 8, 4_095));
+    while (!burst[4].started) @(posedge clk);
+    last_start = burst[4].start_cycle;
+    probe = make_frame(0, 60, 60);
+
+    // The earliest start takes the largest open time of class 0. The latest allows one list cycle
+    // for its window to come round once B fits with two cycles of time to spare.
+    busy = rule_busy(burst, last_start + 1);
+    earliest = last_start + 1 + cycles_to_fall(busy, 9_000 - wire_time_ns(60));
+    latest = last_start + 1 + cycles_to_fall(busy, 9_000 - 32 - wire_time_ns(60)) + window_cycles +
+        STEP_DELAY + 2;
+    $display("class 7 burst: last start in cycle %0d with B %0d ns after it, class 0 due from cycle %0d to %0d",
+             last_start, (busy + 7) / 8, earliest, latest);
+
+    while (!probe.started) @(posedge clk);
+    busy = rule_busy(burst, probe.start_cycle);
+    figure("class 0 start after the burst", $sformatf(
+           "cycle %0d, %0d cycles after the last class 7 start, B %0d ns", probe.start_cycle,
+           probe.start_cycle - last_start, (busy + 7) / 8));
+    if (probe.start_cycle < earliest || probe.start_cycle > latest) begin
+      fail($sformatf(
+           "class 0 frame started in cycle %0d with B %0d ns by the rule, expected a start from cycle %0d, where B is at most 8,328 ns, to %0d",
+           probe.start_cycle, (busy + 7) / 8, earliest, latest));
+    end
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // One event of a class-5 counter in cycle t, and a read set up or a clear completing in cycle
+  // t + shift. Gives the value read, after the round for a clear, and the model's value.
+  task automatic counter_round(input int counter_offset, input bit clear, input int shift,
+                               output int seen, output longint expected);
+    int addr = class_register(5, counter_offset);
+    int stated = (counter_offset == TAS_REG_LENGTH_MISMATCH) ? 16 : 8;
+    longint t;
+    longint k;
+    longint planned_setup;
+    tas_frame f;
+    while (u_merge.has_frame(EXPRESS) || u_merge.mid_frame(EXPRESS)) @(posedge clk);
+    write_register(addr, 0);
+    repeat (4) @(posedge clk);
+
+    // The guard band refuses a frame of 4,000 ns offered with less than that left of its window
+    if (counter_offset == TAS_REG_GUARD_BAND_WAITS) begin
+      do begin
+        @(posedge clk);
+        void'(model.steps.last(k));
+      end while (!(model.steps[k].gates[5] && model.steps[k].open_time[5] inside {[2_000 : 2_600]}));
+      t = cycle + 12;
+      f = make_frame(5, 476, 476);
+      f.offer_cycle = t;
+    end else begin
+      t = cycle + 12;
+      f = make_frame(5, 8, stated);
+      f.offer_cycle = cycle + 2;
+      u_merge.stall_until(EXPRESS, t);
+    end
+
+    planned_setup = t + shift - (clear ? 2 : 0);
+    while (cycle < planned_setup - 1) @(posedge clk);
+    if (clear) begin
+      write_register(addr, 0);
+      if (apb_setup_cycle + 2 != t + shift) begin
+        fail($sformatf("testbench: clear completed in cycle %0d, planned %0d cycles from t = %0d",
+                       apb_setup_cycle + 2, shift, t));
+      end
+      while (frames_left() != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      read_register(addr, seen);
+    end else begin
+      read_register(addr, seen);
+      if (read_setup_cycle != t + shift) begin
+        fail($sformatf("testbench: read set up in cycle %0d, planned %0d cycles from t = %0d",
+                       read_setup_cycle, shift, t));
+      end
+    end
+    expected = read_expected;
+    while (frames_left() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (model.event_cycle[counter_offset/4][5] != t) begin
+      fail($sformatf("testbench: the counter event came in cycle %0d, planned %0d", model.event_cycle[
+                     counter_offset/4][5], t));
+    end
+  endtask
+
+  // Reads set up and clears completing from three cycles before to three cycles after the cycle of
+  // a counter event, for every counter of class 5
+  task automatic test_counter_timing();
+    tas_entry_t list[$];
+    int counters[3] = '{TAS_REG_TX_FRAMES, TAS_REG_LENGTH_MISMATCH, TAS_REG_GUARD_BAND_WAITS};
+    string names[3] = '{"TX_FRAMES", "LENGTH_MISMATCH", "GUARD_BAND_WAITS"};
+    string failures = "";
+    gap_percent = 0;
+    counter_sweep = 1'b1;
+    watchdog_limit = cycle + 100_000;
+    write_register(TAS_REG_FRAME_PREEMPTION, 0);
+    foreach (counters[i]) begin
+      int counter_offset = counters[i];
+      string name = names[i];
+
+      // Class 5 is open for 6,000 ns of every 8,000 for the guard band waits
+      if (counter_offset == TAS_REG_GUARD_BAND_WAITS) begin
+        list.push_back('{OP_SET_GATE_STATES, 'h20, 6_000});
+        list.push_back('{OP_SET_GATE_STATES, 'h00, 2_000});
+        write_list(list, longint'(time_ns) + 5_000, 8_000);
+        write_register(TAS_REG_CONTROL, 1);
+        change_list();
+        wait_change_done();
+      end
+
+      for (int clear = 0; clear < 2; clear++) begin
+        string expected_text = "";
+        string seen_text = "";
+        string what = "read set up in";
+        string line;
+        if (clear) what = "clear completing in";
+        for (int d = -3; d <= 3; d++) begin
+          int seen;
+          longint model_value;
+          int rule = clear ? (d <= 0) : (d >= 1);
+          counter_round(counter_offset, clear, d, seen, model_value);
+          if (model_value != rule) begin
+            fail($sformatf("%s[5] %s at %0d cycles from t: the model gives %0d, the rule %0d", name,
+                           what, d, model_value, rule));
+          end
+          expected_text = {expected_text, (d == -3) ? "" : ", ", $sformatf("%0d", rule)};
+          seen_text = {seen_text, (d == -3) ? "" : ", ", $sformatf("%0d", seen)};
+        end
+        line = $sformatf("%s[5] %s t-3 to t+3: expected %s, seen %s", name, what, expected_text,
+                         seen_text);
+        $display("%s", line);
+        if (expected_text != seen_text) failures = {failures, (failures == "") ? "" : "; ", line};
+      end
+    end
+    if (failures != "") fail(failures);
+    counter_sweep = 1'b0;
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
   // Frames whose stated length differs from their beats
   task automatic test_length_mismatch();
     tas_entry_t list[$];
@@ -1584,6 +1765,8 @@ module mlw_tb_tas
       "step_sizes": fork test_step_sizes(); join
       "across_entries": fork test_across_entries(); join
       "busy_time": fork test_busy_time(); join
+      "busy_time_long": fork test_busy_time_long(); join
+      "counter_timing": fork test_counter_timing(); join
       "reset_traffic": fork test_reset_traffic(); join
       "registers": fork test_registers(); join
       default: fail($sformatf("no test named %s", test));
