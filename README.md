@@ -248,9 +248,7 @@ and report on every test run without failing it.
   numbers. Match recovery passes a late duplicate again once another number has passed. The start
   bound after a decision is checked in `stall_bound` only. The design review rows on the counter RAM
   (58 to 62) were worked through while the change was planned and have not yet been read by a
-  reviewer who had no part in it. A timeout due in the tick cycle of a restarting STREAM_CONTROL
-  write is counted by neither block nor model, and the specification states that rule only for a
-  write that meets a decision of the same stream.
+  reviewer who had no part in it.
 - The Murphi model of the messages lets a copy fall at most two frames behind, so reordering past
   the history is covered at history length 2 only. The decision-stage model leaves out ports and
   slot ownership, GEN_SEQ, writes that keep the recovery state, timer values, five of the seven
@@ -267,10 +265,9 @@ and report on every test run without failing it.
   started, but not the part of a preemptable frame that the MAC merge sublayer cannot cut (up to 139
   byte times), which is stated as a bound, and the hold rises late when the entry before a Set-And-
   Hold-MAC is shorter than HOLD_ADVANCE. The testbench's MAC merge model can in theory hold an
-  express frame for about 142 byte times (the tests saw at most 111). The specification does not say
-  whether clearing gate enable frees the shared engine mid-computation, and its settle bound for a
-  time step is stated for a step alone, while the tests count it from the switch when a list
-  switches after a step.
+  express frame for about 142 byte times (the tests saw at most 111). The specification's settle
+  bound for a time step is stated for a step alone, while the tests count it from the switch when a
+  list switches after a step.
 - `.ci/run` took 36 minutes on the 8-core machine against the half hour it aims at, while a niced
   layout and a niced synthesis shared the machine. It has not been timed on a quiet machine. From
   the CPU seconds of its parts it should take about 24 minutes there and about 97 minutes on a
