@@ -1595,6 +1595,9 @@ OPER_CYCLE_TIME, extended below the base time. A gate counts as open only while 
 the running entry's end and no realignment waits or computes. The hold follows the five hold rules,
 with the next event taken from the new list's entry 0 when a known change time comes first.
 Register writes reach the model at the edge that completes them, before the step of that cycle.
+HOLD_ADVANCE and RELEASE_ADVANCE writes are the exception. The step on T(k) already sees such a
+write when it completes in cycle k + 1, so the testbench gives it to the model in its first access
+cycle, before that cycle's step.
 
 The change time and the realignment share one engine. A computation that takes it in step s gives
 its result to the step on T(s + 67). A change asks in the step of its CONFIG_CHANGE write and a

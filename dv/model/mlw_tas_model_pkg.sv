@@ -301,6 +301,12 @@ package mlw_tas_model_pkg;
       return 1'b0;
     endfunction
 
+    // HOLD_ADVANCE and RELEASE_ADVANCE writes reach the step before the cycle that completes them,
+    // so they must be given to the model ahead of that step
+    function bit early_write(int addr);
+      return addr == TAS_REG_HOLD_ADVANCE || addr == TAS_REG_RELEASE_ADVANCE;
+    endfunction
+
     // A write that completes in cycle w, with t0 the time of that cycle
     function void write_register(int addr, int unsigned data, longint w, longint t0);
       int entry;
@@ -337,7 +343,7 @@ package mlw_tas_model_pkg;
       end else if (addr == TAS_REG_ADMIN_CYCLE_TIME) begin
         admin_cycle_time = longint'(data);
       end else if (addr == TAS_REG_ADMIN_LIST_LENGTH) begin
-        admin_length = (data[7:0] > list_depth) ? list_depth : int'(data[7:0]);
+        admin_length = (longint'(data) > list_depth) ? list_depth : int'(data);
       end else if (addr >= TAS_REG_ADMIN_LIST && addr < TAS_REG_ADMIN_LIST + 8 * list_depth) begin
         entry = (addr - TAS_REG_ADMIN_LIST) / 8;
         if (addr[2]) begin
@@ -446,7 +452,8 @@ package mlw_tas_model_pkg;
       return open;
     endfunction
 
-    // The step on T(k), after the register writes that completed in cycle k
+    // The step on T(k), after the register writes that completed in cycle k and the early writes
+    // that complete in cycle k + 1
     function void step(longint k, longint t);
       tas_step_t result;
       bit switched = 1'b0;

@@ -499,7 +499,8 @@ module mlw_tb_tas
 
   // MONITOR
   // Everything is sampled at the rising edge that ends cycle n. The checks of the cycle come
-  // first, then the register writes that complete in it, then the schedule step on T(n).
+  // first, then the register writes that complete in it and the early writes that complete in
+  // cycle n + 1, then the schedule step on T(n).
   function automatic void monitor();
     longint n = cycle;
     bit free_after[2];
@@ -550,6 +551,12 @@ module mlw_tb_tas
 
   function automatic void apb_monitor(longint n);
     int addr = int'(paddr) & 'hFFFC;
+
+    // An early write is in its first access cycle here and completes in cycle n + 1
+    if (psel && penable && pwrite && apb_setup_cycle == n - 1 && model.early_write(addr)) begin
+      model.write_register(addr, pwdata, n + 1, longint'(time_ns));
+    end
+
     if (!(psel && penable && pready)) return;
     if (pwrite && model.writable(addr) && pslverr != model.write_refused(addr, pwdata)) begin
       fail($sformatf("APB write of %08h to %04h at cycle %0d: PSLVERR %0b, expected %0b", pwdata,
@@ -560,7 +567,7 @@ module mlw_tb_tas
       fail($sformatf("APB read of %04h set up in cycle %0d: %0d, the model gives %0d", addr,
                      read_setup_cycle, prdata, read_expected));
     end
-    if (pwrite && !pslverr) begin
+    if (pwrite && !pslverr && !model.early_write(addr)) begin
       model.write_register(addr, pwdata, n, longint'(time_ns));
       if (addr == TAS_REG_CONTROL) merge_preemption <= pwdata[1];
     end
