@@ -1663,7 +1663,8 @@ Tests
 ========================== ============================================================================
 test                       stimulus
 ========================== ============================================================================
-tas_registers              reset values, read-back, RO and unmapped errors, ID and BUILD
+tas_registers              reset values, read-back, RO and unmapped errors, ID and BUILD, and an
+                           ADMIN_LIST_LENGTH write of 0x10A, which must read back as LIST_DEPTH
 tas_random_lists_a, _b     four rounds of random lists of 2 to 64 entries, cycle times from about 1 us
                            to 700 us, intervals ending short of or past the cycle time, base times in
                            the past and the future, 60 to 160 frames of 1 to 2,048 bytes on all classes
@@ -1702,8 +1703,10 @@ tas_double_step_back       eight pairs of steps back by ten cycle times or more,
                            list with a class-7 window, and a class-7 frame offered after each pair must
                            start within ``136 + 6 x OPER_LIST_LENGTH`` cycles plus one cycle time
 tas_fragment_hold          preemptable frames of 100 to 500 bytes on classes 0 to 6 up to a hold entry
-                           with HOLD_ADVANCE 150 ns, and class-7 express frames, so holds meet
-                           fragments before their 60th byte, in the middle and in the last 60 bytes
+                           and class-7 express frames, so holds meet fragments before their 60th
+                           byte, in the middle and in the last 60 bytes. Each round rewrites
+                           HOLD_ADVANCE to 900 or 150 ns while the list runs, so some writes land
+                           just as a hold is due and the step before them must use the new value
 tas_busy_time_long         five one-beat class-7 frames with tuser 4,095 raise the busy time to about
                            164,600 ns, then a 60-byte class-0 frame with at most 9,000 ns of open time
                            must wait until the busy time has fallen to 8,328 ns
@@ -1785,9 +1788,9 @@ tas_step_sizes             255             22, 42      51 steps settled within t
                                                        5 realignments waited for the engine
 tas_double_step_back       64              1, 16       all eight pairs settled
 tas_fragment_hold          259             1, 0        holds met 19 fragments before their 60th byte and
-                                                       14 frames in their last 60 bytes, 70 cuts for
-                                                       hold and 8 for express frames, express frames
-                                                       waited at most 111 byte times
+                                                       21 frames in their last 60 bytes, 66 cuts for
+                                                       hold and 9 for express frames, express frames
+                                                       waited at most 87 byte times
 tas_length_mismatch        300             1, 0        64 frames with a wrong length
 tas_reset_traffic          600, 597        3, 0        3 frames cut by the resets
 ========================== =============== =========== ==================================================

@@ -1192,6 +1192,7 @@ module mlw_tb_tas
         void'(make_frame(rng.range(0, 6), length, length));
       end
       if (rng.chance(50)) void'(make_frame(7, 64, 64));
+      write_register(TAS_REG_HOLD_ADVANCE, (round % 2 == 0) ? 900 : 150);
       repeat (rng.range(400, 1_200)) @(posedge clk);
     end
     require_cover("hold before the 60th byte of a fragment", u_merge.hold_deferred);
@@ -1698,6 +1699,8 @@ module mlw_tb_tas
     expect_read(TAS_REG_ADMIN_BASE_TIME + 4, 'h9ABC, "ADMIN_BASE_TIME high");
     write_register(TAS_REG_ADMIN_CYCLE_TIME, 100_000);
     expect_read(TAS_REG_ADMIN_CYCLE_TIME, 100_000, "ADMIN_CYCLE_TIME");
+    write_register(TAS_REG_ADMIN_LIST_LENGTH, 'h10A);
+    expect_read(TAS_REG_ADMIN_LIST_LENGTH, model.admin_length, "ADMIN_LIST_LENGTH");
     for (int i = 0; i < LIST_DEPTH; i += LIST_DEPTH / 4 + 1) begin
       write_register(TAS_REG_ADMIN_LIST + 8 * i, 'h100 | i);
       write_register(TAS_REG_ADMIN_LIST + 8 * i + 4, 1000 + i);
