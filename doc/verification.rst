@@ -1563,14 +1563,15 @@ Sources and MACs
 Each class has a source that offers its frames in order, with tvalid held from the first beat to
 the last and a random gap between frames in most tests. tuser carries the stated length on the first
 beat and other bits, held while the beat waits, on later beats. The payload is the traffic manager's
-header and hash with the class in place of the port, so every byte names its frame and offset.
+header and hash with the class in place of the port, so every byte names its frame and offset. A
+test can hold a frame back until a chosen cycle.
 
-Each MAC has an eight-beat transmit FIFO and tready high while it has room. The wire runs at
-125 bytes per 64 cycles and adds preamble, padding to 60 bytes, FCS and gap. The express MAC goes
-first. Without preemption enable an express frame waits for a preemptable frame on the wire to end,
-and the preemptable MAC starts no frame under hold. With it set, the model of the MAC merge
-sublayer cuts a preemptable frame for a waiting express frame or for ``preempt_hold`` at the first
-byte that the fragment rules allow:
+Each MAC has an eight-beat transmit FIFO and tready high while it has room, or held low up to a
+cycle that the test chooses. The wire runs at 125 bytes per 64 cycles and adds preamble, padding to
+60 bytes, FCS and gap. The express MAC goes first. Without preemption enable an express frame waits
+for a preemptable frame on the wire to end, and the preemptable MAC starts no frame under hold.
+With it set, the model of the MAC merge sublayer cuts a preemptable frame for a waiting express
+frame or for ``preempt_hold`` at the first byte that the fragment rules allow:
 
 * a fragment ends only after at least 60 data bytes, so it is 64 bytes long with its mCRC;
 * at least 60 data bytes of the frame must be left, so the last fragment is 64 bytes long with
@@ -1594,6 +1595,9 @@ OPER_CYCLE_TIME, extended below the base time. A gate counts as open only while 
 the running entry's end and no realignment waits or computes. The hold follows the five hold rules,
 with the next event taken from the new list's entry 0 when a known change time comes first.
 Register writes reach the model at the edge that completes them, before the step of that cycle.
+HOLD_ADVANCE and RELEASE_ADVANCE writes are the exception. The step on T(k) already sees such a
+write when it completes in cycle k + 1, so the testbench gives it to the model in its first access
+cycle, before that cycle's step.
 
 The change time and the realignment share one engine. A computation that takes it in step s gives
 its result to the step on T(s + 67). A change asks in the step of its CONFIG_CHANGE write and a
@@ -1613,9 +1617,14 @@ time in the specification.
 Each step leaves the gate states, the open time of every class, whether the next event is a known
 Set-And-Hold-MAC, the hold state and the running entry with its cycle start. The ports of cycle n
 are checked against the step on T(n-3). The model also keeps the busy time of each link in eighths
-of a nanosecond. A start in cycle n is judged with the busy time before the fall of cycle n, and at
-the end of the cycle the busy time falls by one clock cycle and then the starts of the cycle add
-their W(L). Without preemption enable a start counts on both MACs, because they share one link.
+of a nanosecond, with no upper limit. A start in cycle n is judged with the busy time before the
+fall of cycle n, and at the end of the cycle the busy time falls by one clock cycle and then the
+starts of the cycle add their W(L). Without preemption enable a start counts on both MACs, because
+they share one link.
+
+The model counts TX_FRAMES, GUARD_BAND_WAITS and LENGTH_MISMATCH in the cycle of their event. A
+counter read is given the model's value at the start of its setup cycle, before that cycle's
+events. A clear that completes in cycle w keeps the events of cycle w.
 
 Checks
 ~~~~~~
@@ -1633,7 +1642,8 @@ In every cycle after reset:
 * every beat on a MAC matches its frame in data, tkeep and tlast, so no frame is changed, and the
   frame table fails a frame that leaves twice or never;
 * PSLVERR of every write to a writable register matches the model, which refuses admin writes while
-  a change is pending and CONFIG_CHANGE writes that the specification refuses.
+  a change is pending and CONFIG_CHANGE writes that the specification refuses;
+* every counter read returns the model's value for its setup cycle.
 
 After traffic, gate enable is cleared, every frame must leave, and TX_FRAMES, GUARD_BAND_WAITS and
 LENGTH_MISMATCH of every class are read and compared with the model. CONFIG_CHANGE reads 1 while a
@@ -1653,7 +1663,8 @@ Tests
 ========================== ============================================================================
 test                       stimulus
 ========================== ============================================================================
-tas_registers              reset values, read-back, RO and unmapped errors, ID and BUILD
+tas_registers              reset values, read-back, RO and unmapped errors, ID and BUILD, and an
+                           ADMIN_LIST_LENGTH write of 0x10A, which must read back as LIST_DEPTH
 tas_random_lists_a, _b     four rounds of random lists of 2 to 64 entries, cycle times from about 1 us
                            to 700 us, intervals ending short of or past the cycle time, base times in
                            the past and the future, 60 to 160 frames of 1 to 2,048 bytes on all classes
@@ -1692,8 +1703,18 @@ tas_double_step_back       eight pairs of steps back by ten cycle times or more,
                            list with a class-7 window, and a class-7 frame offered after each pair must
                            start within ``136 + 6 x OPER_LIST_LENGTH`` cycles plus one cycle time
 tas_fragment_hold          preemptable frames of 100 to 500 bytes on classes 0 to 6 up to a hold entry
-                           with HOLD_ADVANCE 150 ns, and class-7 express frames, so holds meet
-                           fragments before their 60th byte, in the middle and in the last 60 bytes
+                           and class-7 express frames, so holds meet fragments before their 60th
+                           byte, in the middle and in the last 60 bytes. Each round rewrites
+                           HOLD_ADVANCE to 900 or 150 ns while the list runs, so some writes land
+                           just as a hold is due and the step before them must use the new value
+tas_busy_time_long         five one-beat class-7 frames with tuser 4,095 raise the busy time to about
+                           164,600 ns, then a 60-byte class-0 frame with at most 9,000 ns of open time
+                           must wait until the busy time has fallen to 8,328 ns
+tas_counter_timing         one class-5 event in a chosen cycle t, with a read set up and a clear
+                           completing in each cycle from t-3 to t+3, for TX_FRAMES, LENGTH_MISMATCH
+                           (a one-beat frame whose tlast waits for the express MAC's tready to rise in
+                           t) and GUARD_BAND_WAITS (a 4,000 ns frame first offered in t with less
+                           than that left of its window)
 tas_length_mismatch        a quarter of the frames with a wrong tuser length
 tas_reset_traffic          three resets under traffic, a frame offered and an APB read in the first
                            cycle after each
@@ -1767,9 +1788,9 @@ tas_step_sizes             255             22, 42      51 steps settled within t
                                                        5 realignments waited for the engine
 tas_double_step_back       64              1, 16       all eight pairs settled
 tas_fragment_hold          259             1, 0        holds met 19 fragments before their 60th byte and
-                                                       14 frames in their last 60 bytes, 70 cuts for
-                                                       hold and 8 for express frames, express frames
-                                                       waited at most 111 byte times
+                                                       21 frames in their last 60 bytes, 66 cuts for
+                                                       hold and 9 for express frames, express frames
+                                                       waited at most 87 byte times
 tas_length_mismatch        300             1, 0        64 frames with a wrong length
 tas_reset_traffic          600, 597        3, 0        3 frames cut by the resets
 ========================== =============== =========== ==================================================

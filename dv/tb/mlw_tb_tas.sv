@@ -22,6 +22,7 @@ module mlw_tb_tas
     int length;  // bytes in the beats
     int stated_length;  // tuser of the first beat
     bit preemptable;
+    longint offer_cycle;  // first cycle in which the source may offer it
     longint start_cycle;
     longint start_time;
     int epoch;
@@ -241,6 +242,13 @@ module mlw_tb_tas
   tas_frame on_mac[2];
   int receive_beat[2];
   int expected_start[2];
+  longint decided_busy[2];  // busy time in ns that judged the starts of the last cycle
+
+  // Counter reads
+  longint read_expected;  // the model's value in the setup cycle of the last counter read
+  longint read_setup_cycle;
+  longint apb_setup_cycle;  // of the last transfer
+  bit counter_sweep;  // the test compares its counter reads itself
 
   // COVER COUNTS
   longint cover_guard_band_edge;  // a frame started with at most 64 ns to spare
@@ -285,7 +293,7 @@ module mlw_tb_tas
       m = model.preemptable(c) ? PREEMPTABLE : EXPRESS;
       if (model.gate_open(c, n) && !model.guard_band_admits(c, f.stated_length, n)) begin
         cover_guard_band_wait++;
-        if (!offered_waited[c]) model.guard_band_waits[c]++;
+        if (!offered_waited[c]) model.count_event(TAS_REG_GUARD_BAND_WAITS, c, n);
         offered_waited[c] = 1'b1;
       end
       if (model.preemptable(c) && model.hold_output(n) && model.gate_open(c, n)) cover_hold_blocked++;
@@ -296,6 +304,7 @@ module mlw_tb_tas
     if (!model.preemption_enable && expected_start[EXPRESS] >= 0) expected_start[PREEMPTABLE] = -1;
     if (expected_start[EXPRESS] >= 0 && expected_start[PREEMPTABLE] >= 0) cover_both_start++;
     for (int m = 0; m < 2; m++) if (expected_start[m] >= 0) cover_start(m, expected_start[m], n);
+    for (int m = 0; m < 2; m++) decided_busy[m] = model.busy_ns(m);
     model.end_cycle(start_length(EXPRESS), start_length(PREEMPTABLE));
   endfunction
 
@@ -323,9 +332,8 @@ module mlw_tb_tas
       int c = expected_start[m];
       if (c < 0) begin
         if (on_mac[m] == null && m_axis_tvalid[m]) begin
-          fail($sformatf(
-               "%s MAC: tvalid at cycle %0d (time %0d ns) with no start due, the list allows none",
-               mac_name(m), n, model.now));
+          fail($sformatf("%s MAC: tvalid at cycle %0d (time %0d ns) with no start due, %s",
+                         mac_name(m), n, model.now, wait_reason(m, n - 1)));
         end
         continue;
       end
@@ -338,6 +346,28 @@ module mlw_tb_tas
       end
       start_frame(m, c, n);
     end
+  endfunction
+
+  // Why the highest offered head of MAC m did not start in cycle n
+  function automatic string wait_reason(int m, longint n);
+    tas_step_t s = model.deciding(n);
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      tas_frame f = offered[c];
+      string head;
+      longint need;
+      if (f == null || offered_beat[c] != 0) continue;
+      if ((model.preemptable(c) ? PREEMPTABLE : EXPRESS) != m) continue;
+      head = $sformatf("class %0d frame %0d", c, f.seq);
+      need = wire_time_ns(f.stated_length);
+      if (!s.gates[c]) return {head, " waits for its gate"};
+      if (s.blackout) return {head, " waits for the change time"};
+      if (model.preemptable(c) && model.hold_output(n)) return {head, " waits under hold"};
+      if (s.open_time[c] < OPEN_UNLIMITED && need + decided_busy[m] > s.open_time[c]) begin
+        return $sformatf("%s waits for the guard band, W(L) %0d ns + B %0d ns > open time %0d ns",
+                         head, need, decided_busy[m], s.open_time[c]);
+      end
+    end
+    return "no offered head may start";
   endfunction
 
   function automatic void start_frame(int m, int c, longint n);
@@ -390,7 +420,7 @@ module mlw_tb_tas
       f.delivered = 1'b1;
       frames_delivered++;
       bytes_delivered += f.length;
-      model.tx_frames[f.class_id]++;
+      model.count_event(TAS_REG_TX_FRAMES, f.class_id, cycle);
     end
   endfunction
 
@@ -410,7 +440,8 @@ module mlw_tb_tas
   function automatic void drive_source(int c);
     tas_frame f;
     if (offered[c] == null && source_gap[c] > 0) source_gap[c]--;
-    if (offered[c] == null && source_gap[c] == 0 && waiting[c].size() != 0) begin
+    if (offered[c] == null && source_gap[c] == 0 && waiting[c].size() != 0 &&
+        waiting[c][0].offer_cycle <= cycle + 1) begin
       offered[c] = waiting[c].pop_front();
       offered_beat[c] = 0;
       offered_waited[c] = 1'b0;
@@ -440,7 +471,7 @@ module mlw_tb_tas
     offered_beat[c]++;
     if (s_axis_tlast[c]) begin
       if (f.length != f.stated_length) begin
-        model.length_mismatch[c]++;
+        model.count_event(TAS_REG_LENGTH_MISMATCH, c, cycle);
         cover_length_mismatch++;
       end
       offered[c] = null;
@@ -468,10 +499,20 @@ module mlw_tb_tas
 
   // MONITOR
   // Everything is sampled at the rising edge that ends cycle n. The checks of the cycle come
-  // first, then the register writes that complete in it, then the schedule step on T(n).
+  // first, then the register writes that complete in it and the early writes that complete in
+  // cycle n + 1, then the schedule step on T(n).
   function automatic void monitor();
     longint n = cycle;
     bit free_after[2];
+
+    // Counter reads show the events of the cycles before their setup cycle
+    if (psel && !penable) begin
+      apb_setup_cycle = n;
+      if (!pwrite && model.counter_address(int'(paddr) & 'hFFFC)) begin
+        read_expected = model.counter_read(int'(paddr) & 'hFFFC);
+        read_setup_cycle = n;
+      end
+    end
 
     if (preempt_hold !== model.hold_output(n)) begin
       fail($sformatf(
@@ -510,12 +551,23 @@ module mlw_tb_tas
 
   function automatic void apb_monitor(longint n);
     int addr = int'(paddr) & 'hFFFC;
+
+    // An early write is in its first access cycle here and completes in cycle n + 1
+    if (psel && penable && pwrite && apb_setup_cycle == n - 1 && model.early_write(addr)) begin
+      model.write_register(addr, pwdata, n + 1, longint'(time_ns));
+    end
+
     if (!(psel && penable && pready)) return;
     if (pwrite && model.writable(addr) && pslverr != model.write_refused(addr, pwdata)) begin
       fail($sformatf("APB write of %08h to %04h at cycle %0d: PSLVERR %0b, expected %0b", pwdata,
                      addr, n, pslverr, model.write_refused(addr, pwdata)));
     end
-    if (pwrite && !pslverr) begin
+    if (!pwrite && !pslverr && !counter_sweep && model.counter_address(addr) &&
+        prdata != 32'(read_expected)) begin
+      fail($sformatf("APB read of %04h set up in cycle %0d: %0d, the model gives %0d", addr,
+                     read_setup_cycle, prdata, read_expected));
+    end
+    if (pwrite && !pslverr && !model.early_write(addr)) begin
       model.write_register(addr, pwdata, n, longint'(time_ns));
       if (addr == TAS_REG_CONTROL) merge_preemption <= pwdata[1];
     end
@@ -800,12 +852,14 @@ module mlw_tb_tas
 
   task automatic check_counters();
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      expect_read(class_register(c, TAS_REG_TX_FRAMES), int'(model.tx_frames[c]), $sformatf(
-                  "TX_FRAMES[%0d]", c));
-      expect_read(class_register(c, TAS_REG_LENGTH_MISMATCH), int'(model.length_mismatch[c]),
-                  $sformatf("LENGTH_MISMATCH[%0d]", c));
-      expect_read(class_register(c, TAS_REG_GUARD_BAND_WAITS), int'(model.guard_band_waits[c]),
-                  $sformatf("GUARD_BAND_WAITS[%0d]", c));
+      expect_read(class_register(c, TAS_REG_TX_FRAMES), int'(model.counter(TAS_REG_TX_FRAMES, c)),
+                  $sformatf("TX_FRAMES[%0d]", c));
+      expect_read(class_register(c, TAS_REG_LENGTH_MISMATCH),
+                  int'(model.counter(TAS_REG_LENGTH_MISMATCH, c)), $sformatf(
+                  "LENGTH_MISMATCH[%0d]", c));
+      expect_read(class_register(c, TAS_REG_GUARD_BAND_WAITS),
+                  int'(model.counter(TAS_REG_GUARD_BAND_WAITS, c)), $sformatf(
+                  "GUARD_BAND_WAITS[%0d]", c));
     end
   endtask
 
@@ -1138,6 +1192,7 @@ module mlw_tb_tas
         void'(make_frame(rng.range(0, 6), length, length));
       end
       if (rng.chance(50)) void'(make_frame(7, 64, 64));
+      write_register(TAS_REG_HOLD_ADVANCE, (round % 2 == 0) ? 900 : 150);
       repeat (rng.range(400, 1_200)) @(posedge clk);
     end
     require_cover("hold before the 60th byte of a fragment", u_merge.hold_deferred);
@@ -1380,6 +1435,187 @@ module mlw_tb_tas
     finish_test();
   endtask
 
+  // B by the rule in cycle n, in eighths of a nanosecond, from the starts of a burst on an idle link
+  function automatic longint rule_busy(tas_frame burst[$], longint n);
+    longint busy = 0;
+    for (longint k = burst[0].start_cycle; k < n; k++) begin
+      busy = (busy > CYCLE_EIGHTHS) ? busy - CYCLE_EIGHTHS : 0;
+      foreach (burst[i]) if (burst[i].start_cycle == k) busy += 8 * wire_time_ns(burst[i].stated_length);
+    end
+    return busy;
+  endfunction
+
+  // Cycles until a busy time in eighths has fallen to a limit in whole nanoseconds
+  function automatic longint cycles_to_fall(longint busy, longint limit);
+    return (busy > 8 * limit) ? (busy - 8 * limit + CYCLE_EIGHTHS - 1) / CYCLE_EIGHTHS : 0;
+  endfunction
+
+  // Five one-beat class-7 frames with tuser 4,095 raise B to about 164,600 ns on an express MAC
+  // that takes every beat at once. A class-0 frame of 672 ns must then wait until B has fallen to
+  // its open time, at most 9,000 ns, less its W(L).
+  task automatic test_busy_time_long();
+    tas_entry_t list[$];
+    tas_frame burst[$];
+    tas_frame probe;
+    longint last_start;
+    longint busy;
+    longint earliest;
+    longint latest;
+    longint window_cycles = (12_000 * 8 + CYCLE_EIGHTHS - 1) / CYCLE_EIGHTHS;
+    gap_percent = 0;
+    watchdog_limit = cycle + 40_000;
+    list.push_back('{OP_SET_GATE_STATES, 'hFF, 2_000});
+    list.push_back('{OP_SET_GATE_STATES, 'h80, 3_000});
+    list.push_back('{OP_SET_GATE_STATES, 'hFF, 2_000});
+    list.push_back('{OP_SET_GATE_STATES, 'hFF, 5_000});
+    write_register(TAS_REG_FRAME_PREEMPTION, 0);
+    write_list(list, longint'(time_ns) + 10_000, 12_000);
+    write_register(TAS_REG_CONTROL, 1);
+    change_list();
+    wait_change_done();
+
+    for (int i = 0; i < 5; i++) burst.push_back(make_frame(7, 8, 4_095));
+    while (!burst[4].started) @(posedge clk);
+    last_start = burst[4].start_cycle;
+    probe = make_frame(0, 60, 60);
+
+    // The earliest start takes the largest open time of class 0. The latest allows one list cycle
+    // for its window to come round once B fits with two cycles of time to spare.
+    busy = rule_busy(burst, last_start + 1);
+    earliest = last_start + 1 + cycles_to_fall(busy, 9_000 - wire_time_ns(60));
+    latest = last_start + 1 + cycles_to_fall(busy, 9_000 - 32 - wire_time_ns(60)) + window_cycles +
+        STEP_DELAY + 2;
+    $display("class 7 burst: last start in cycle %0d with B %0d ns after it, class 0 due from cycle %0d to %0d",
+             last_start, (busy + 7) / 8, earliest, latest);
+
+    while (!probe.started) @(posedge clk);
+    busy = rule_busy(burst, probe.start_cycle);
+    figure("class 0 start after the burst", $sformatf(
+           "cycle %0d, %0d cycles after the last class 7 start, B %0d ns", probe.start_cycle,
+           probe.start_cycle - last_start, (busy + 7) / 8));
+    if (probe.start_cycle < earliest || probe.start_cycle > latest) begin
+      fail($sformatf(
+           "class 0 frame started in cycle %0d with B %0d ns by the rule, expected a start from cycle %0d, where B is at most 8,328 ns, to %0d",
+           probe.start_cycle, (busy + 7) / 8, earliest, latest));
+    end
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
+  // One event of a class-5 counter in cycle t, and a read set up or a clear completing in cycle
+  // t + shift. Gives the value read, after the round for a clear, and the model's value.
+  task automatic counter_round(input int counter_offset, input bit clear, input int shift,
+                               output int seen, output longint expected);
+    int addr = class_register(5, counter_offset);
+    int stated = (counter_offset == TAS_REG_LENGTH_MISMATCH) ? 16 : 8;
+    longint t;
+    longint k;
+    longint planned_setup;
+    tas_frame f;
+    while (u_merge.has_frame(EXPRESS) || u_merge.mid_frame(EXPRESS)) @(posedge clk);
+    write_register(addr, 0);
+    repeat (4) @(posedge clk);
+
+    // The guard band refuses a frame of 4,000 ns offered with less than that left of its window
+    if (counter_offset == TAS_REG_GUARD_BAND_WAITS) begin
+      do begin
+        @(posedge clk);
+        void'(model.steps.last(k));
+      end while (!(model.steps[k].gates[5] && model.steps[k].open_time[5] inside {[2_000 : 2_600]}));
+      t = cycle + 12;
+      f = make_frame(5, 476, 476);
+      f.offer_cycle = t;
+    end else begin
+      t = cycle + 12;
+      f = make_frame(5, 8, stated);
+      f.offer_cycle = cycle + 2;
+      u_merge.stall_until(EXPRESS, t);
+    end
+
+    planned_setup = t + shift - (clear ? 2 : 0);
+    while (cycle < planned_setup - 1) @(posedge clk);
+    if (clear) begin
+      write_register(addr, 0);
+      if (apb_setup_cycle + 2 != t + shift) begin
+        fail($sformatf("testbench: clear completed in cycle %0d, planned %0d cycles from t = %0d",
+                       apb_setup_cycle + 2, shift, t));
+      end
+      while (frames_left() != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+      read_register(addr, seen);
+    end else begin
+      read_register(addr, seen);
+      if (read_setup_cycle != t + shift) begin
+        fail($sformatf("testbench: read set up in cycle %0d, planned %0d cycles from t = %0d",
+                       read_setup_cycle, shift, t));
+      end
+    end
+    expected = read_expected;
+    while (frames_left() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (model.event_cycle[counter_offset/4][5] != t) begin
+      fail($sformatf("testbench: the counter event came in cycle %0d, planned %0d", model.event_cycle[
+                     counter_offset/4][5], t));
+    end
+  endtask
+
+  // Reads set up and clears completing from three cycles before to three cycles after the cycle of
+  // a counter event, for every counter of class 5
+  task automatic test_counter_timing();
+    tas_entry_t list[$];
+    int counters[3] = '{TAS_REG_TX_FRAMES, TAS_REG_LENGTH_MISMATCH, TAS_REG_GUARD_BAND_WAITS};
+    string names[3] = '{"TX_FRAMES", "LENGTH_MISMATCH", "GUARD_BAND_WAITS"};
+    string failures = "";
+    gap_percent = 0;
+    counter_sweep = 1'b1;
+    watchdog_limit = cycle + 100_000;
+    write_register(TAS_REG_FRAME_PREEMPTION, 0);
+    foreach (counters[i]) begin
+      int counter_offset = counters[i];
+      string name = names[i];
+
+      // Class 5 is open for 6,000 ns of every 8,000 for the guard band waits
+      if (counter_offset == TAS_REG_GUARD_BAND_WAITS) begin
+        list.push_back('{OP_SET_GATE_STATES, 'h20, 6_000});
+        list.push_back('{OP_SET_GATE_STATES, 'h00, 2_000});
+        write_list(list, longint'(time_ns) + 5_000, 8_000);
+        write_register(TAS_REG_CONTROL, 1);
+        change_list();
+        wait_change_done();
+      end
+
+      for (int clear = 0; clear < 2; clear++) begin
+        string expected_text = "";
+        string seen_text = "";
+        string what = "read set up in";
+        string line;
+        if (clear) what = "clear completing in";
+        for (int d = -3; d <= 3; d++) begin
+          int seen;
+          longint model_value;
+          int rule = clear ? (d <= 0) : (d >= 1);
+          counter_round(counter_offset, clear, d, seen, model_value);
+          if (model_value != rule) begin
+            fail($sformatf("%s[5] %s at %0d cycles from t: the model gives %0d, the rule %0d", name,
+                           what, d, model_value, rule));
+          end
+          expected_text = {expected_text, (d == -3) ? "" : ", ", $sformatf("%0d", rule)};
+          seen_text = {seen_text, (d == -3) ? "" : ", ", $sformatf("%0d", seen)};
+        end
+        line = $sformatf("%s[5] %s t-3 to t+3: expected %s, seen %s", name, what, expected_text,
+                         seen_text);
+        $display("%s", line);
+        if (expected_text != seen_text) failures = {failures, (failures == "") ? "" : "; ", line};
+      end
+    end
+    if (failures != "") fail(failures);
+    counter_sweep = 1'b0;
+    drain(100_000);
+    check_counters();
+    finish_test();
+  endtask
+
   // Frames whose stated length differs from their beats
   task automatic test_length_mismatch();
     tas_entry_t list[$];
@@ -1463,6 +1699,8 @@ module mlw_tb_tas
     expect_read(TAS_REG_ADMIN_BASE_TIME + 4, 'h9ABC, "ADMIN_BASE_TIME high");
     write_register(TAS_REG_ADMIN_CYCLE_TIME, 100_000);
     expect_read(TAS_REG_ADMIN_CYCLE_TIME, 100_000, "ADMIN_CYCLE_TIME");
+    write_register(TAS_REG_ADMIN_LIST_LENGTH, 'h10A);
+    expect_read(TAS_REG_ADMIN_LIST_LENGTH, model.admin_length, "ADMIN_LIST_LENGTH");
     for (int i = 0; i < LIST_DEPTH; i += LIST_DEPTH / 4 + 1) begin
       write_register(TAS_REG_ADMIN_LIST + 8 * i, 'h100 | i);
       write_register(TAS_REG_ADMIN_LIST + 8 * i + 4, 1000 + i);
@@ -1492,6 +1730,7 @@ module mlw_tb_tas
     steps_settled = 0;
     busy_admitted = 0;
     busy_refused = 0;
+    counter_sweep = 1'b0;
     watchdog_limit = 3_000_000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "none";
@@ -1536,6 +1775,8 @@ module mlw_tb_tas
       "step_sizes": fork test_step_sizes(); join
       "across_entries": fork test_across_entries(); join
       "busy_time": fork test_busy_time(); join
+      "busy_time_long": fork test_busy_time_long(); join
+      "counter_timing": fork test_counter_timing(); join
       "reset_traffic": fork test_reset_traffic(); join
       "registers": fork test_registers(); join
       default: fail($sformatf("no test named %s", test));
