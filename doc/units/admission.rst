@@ -506,7 +506,9 @@ and the staleness bound (V16) or the tree latency (V8). The same bounds catch a 
 
 It also checks that tail-drop mode cuts no frame. A frame is tracked from a written first cell while
 the pushout enable is low, across RESERVE writes. Tracking of every frame stops when the enable
-rises. A later cell of a tracked frame without an error must be written.
+rises. A later cell of a tracked frame without an error must be written. The guard is checked
+against the ports with an open frame. After a RESERVE write in tail-drop mode it must hold every
+one of them, and it never holds a port whose frame has ended.
 
 Testbench
 ---------
@@ -550,6 +552,10 @@ reserve_cut_stale    as reserve_cut, with idle queues rewritten with their own v
 reserve_raise_repeat pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
                      and cells refused that a summed raise would write, with no frame admitted in
                      tail-drop mode cut (V16 and V8)
+reserve_raise_held   tail drop with 64 shared cells, maximum frames from one port held after 1, 2
+                     or 31 cells while the slot is idle, a raise of 33 to 200 cells on an empty
+                     queue written during the hold or in the idle cycle after a last cell, and
+                     every later cell written (V16 and V8)
 slot_limit           one-cell frames from every port to one queue at its class limit, and
                      first cells refused for the limit right after an accepted copy of the same
                      queue

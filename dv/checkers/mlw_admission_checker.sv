@@ -65,7 +65,9 @@ module mlw_admission_checker
     input logic [QUEUE_INDEX_W-1:0] write_queue_d1,
     input logic [OWED_W-1:0] shortfall_add,
     input logic [HELD_W-1:0] tail_need,
-    input logic prepared_exact
+    input logic prepared_exact,
+    input logic tail_write,
+    input logic [NUM_PORTS-1:0] guard_q
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -311,6 +313,16 @@ module mlw_admission_checker
         !ingress_admission_cell_s1.error && tail_drop_frame[slot_port] && !csr_pushout_enable |->
         admission_ingress_write_s1);
 
+  // GUARD OF RESERVE WRITES
+  // After a RESERVE write in tail-drop mode the guard holds every port with a frame in flight, and
+  // it never holds a port whose frame has ended.
+  a_guard_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (guard_q & ~frame_open) == '0);
+
+  a_guard_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tail_write |=> (frame_open & ~guard_q) == '0);
+
   // PUSHOUT REQUESTS
   // A request is decided from the state of the cycle before it is presented.
   a_pushout_on_positive_key :
@@ -411,5 +423,7 @@ bind mlw_admission mlw_admission_checker #(
     .write_queue_d1                (write_queue_d1),
     .shortfall_add                 (u_reserve_write.shortfall_add),
     .tail_need                     (u_slot.tail_need),
-    .prepared_exact                (u_slot.prepared_exact)
+    .prepared_exact                (u_slot.prepared_exact),
+    .tail_write                    (tail_write),
+    .guard_q                       (u_reserve_write.guard_q)
 );

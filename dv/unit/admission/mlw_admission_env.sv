@@ -456,7 +456,7 @@ module mlw_admission_env
         reserve_write_percent = 3;
       end
       default: begin
-        if (!configure_shortfall_test()) begin
+        if (!configure_shortfall_test() && !configure_held_frame_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -502,6 +502,7 @@ module mlw_admission_env
     end else if (broadcast && ones(port_destinations[port]) > 1) begin
       port_destinations[port] = 16'((1 << NUM_PORTS) - 1);
     end
+    shape_held_frame(port);
   endfunction
 
   function automatic void reset_surroundings();
@@ -545,6 +546,7 @@ module mlw_admission_env
         configure_value.push_back(wanted);
       end
     end
+    reset_held_frame_test();
     dequeue_response_queue = -1;
     // Frames already queued at the start, admitted outside any reserve
     while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
@@ -605,7 +607,8 @@ module mlw_admission_env
     if (!look_busy && !quiet) begin
       for (int offset = 0; offset < NUM_PORTS; offset++) begin
         int port = (round_robin + offset) % NUM_PORTS;
-        if (!look_busy && !(slot_busy && port == slot_port) && chance(load_percent)) begin
+        if (!look_busy && !(slot_busy && port == slot_port) && chance(load_percent) &&
+            held_port_offers(port)) begin
           look_busy   = 1;
           look_port   = port;
           round_robin = (port + 1) % NUM_PORTS;
@@ -734,6 +737,7 @@ module mlw_admission_env
       if (reserve_cut_only && write_value < reserve[write_queue]) last_cut_queue = write_queue;
     end
     drive_shortfall_test();
+    drive_held_frame_test();
     csr_admission_reserve_valid = write_queue >= 0;
     csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
     csr_admission_reserve_value = count_t'((write_queue >= 0) ? write_value : 0);
@@ -1094,7 +1098,10 @@ module mlw_admission_env
       "slot_reset": begin
         if (mid_frame_resets < 4) missing = "reset with cells in both slot stages";
       end
-      default: missing = finish_shortfall_test(kind);
+      default: begin
+        missing = finish_shortfall_test(kind);
+        if (missing == "") missing = finish_held_frame_test(kind);
+      end
     endcase
     if (missing != "") fail({"not reached: ", missing});
     $display("RESULT %s PASS", test_name);
@@ -1189,6 +1196,172 @@ module mlw_admission_env
       end
       default: ;
     endcase
+    return "";
+  endfunction
+
+  // HELD FRAME TEST
+  // One port sends maximum frames and holds each after a few cells while the write slot stays
+  // idle. A RESERVE raise on an empty queue lands in one of those idle cycles, or in the idle cycle
+  // right after the frame's last cell. The frame is then cleared from its queue, the raise written
+  // back to zero and the next round started from the same pool.
+  localparam int HELD_PORT = 1;
+  localparam int HELD_SHARED = 64;  // shared free at the start of every round
+  localparam int HELD_CYCLES = 120;
+  localparam int HELD_KINDS = 6;
+  localparam int HELD_RAISE_QUEUE = 2;
+
+  typedef enum int {
+    HELD_SETTLE,
+    HELD_HEAD,
+    HELD_WAIT,
+    HELD_REST,
+    HELD_CLEAN
+  } held_phase_t;
+
+  // Cells written before the hold, where a maximum frame means the write follows the last cell,
+  // and the raise of each kind of round
+  int held_head_cells[HELD_KINDS] = '{1, 1, 1, 2, 31, MAX_FRAME_CELLS};
+  int held_raise[HELD_KINDS] = '{40, 200, 33, 40, 40, 40};
+
+  bit held_test;
+  held_phase_t held_phase;
+  int held_round;
+  int held_since;
+  int held_write_at;
+  int held_frame_id;
+  int held_rounds_done;
+  int held_first_writes;  // raises while only the first cell is written
+  int held_end_writes;  // raises right after the last cell
+
+  function automatic int held_target_queue();
+    return (NUM_PORTS - 1) * NUM_CLASSES;
+  endfunction
+
+  function automatic int held_idle_queue();
+    return (NUM_PORTS - 2) * NUM_CLASSES + 1;
+  endfunction
+
+  function automatic bit configure_held_frame_test();
+    held_test = 0;
+    case (test_name.substr(0, test_name.len() - BUILD.len() - 2))
+      "reserve_raise_held": begin
+        held_test = 1;
+        test_cycles = 6000;
+        pushout_enable_start = 0;
+        reserve_write_percent = 0;
+        reserve_max = 0;
+        protected_reserve = 0;
+        load_percent = 100;
+        drain_percent = 0;
+        error_percent = 0;
+        multicast_percent = 0;
+        protected_percent = 0;
+        frame_cells_min = MAX_FRAME_CELLS;
+        frame_cells_max = MAX_FRAME_CELLS;
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  function automatic void shape_held_frame(int port);
+    if (!held_test) return;
+    port_class[port] = 0;
+    port_destinations[port] = 16'(1) << (NUM_PORTS - 1);
+    port_error_at[port] = -1;
+  endfunction
+
+  function automatic void reset_held_frame_test();
+    if (!held_test) return;
+    held_phase = HELD_SETTLE;
+    held_round = 0;
+    held_frame_id = -1;
+    held_rounds_done = 0;
+    held_first_writes = 0;
+    held_end_writes = 0;
+  endfunction
+
+  function automatic bit held_port_offers(int port);
+    if (!held_test) return 1;
+    if (port != HELD_PORT || port_id[port] != held_frame_id) return 0;
+    if (held_phase == HELD_HEAD) return port_sent[port] < held_head_cells[held_round%HELD_KINDS];
+    return held_phase == HELD_REST;
+  endfunction
+
+  function automatic void held_write(int value);
+    write_queue = HELD_RAISE_QUEUE;
+    write_value = value;
+  endfunction
+
+  function automatic void drive_held_frame_test();
+    int kind = held_round % HELD_KINDS;
+    bit slot_idle = !slot_busy && !look_busy;
+    bit frame_ended = port_id[HELD_PORT] != held_frame_id;
+    int target = held_target_queue();
+    if (!held_test || quiet || write_queue >= 0) return;
+    case (held_phase)
+      // An idle queue holds all but HELD_SHARED cells of the empty buffer. Nothing is charged.
+      HELD_SETTLE: begin
+        int held_sum = 0;
+        foreach (reserve[queue]) held_sum += reserve[queue];
+        if (held_sum != NUM_CELLS - HELD_SHARED) begin
+          write_queue = held_idle_queue();
+          write_value = reserve[write_queue] + NUM_CELLS - HELD_SHARED - held_sum;
+        end else if (slot_idle && free_cells == NUM_CELLS && release_pipe.size() == 0 &&
+                     replicator_fifo[0].size() == 0 && queue_list[target].size() == 0) begin
+          held_frame_id = port_id[HELD_PORT];
+          held_phase = HELD_HEAD;
+        end
+      end
+      HELD_HEAD: begin
+        if (frame_ended && slot_idle) begin
+          held_write(held_raise[kind]);
+          held_end_writes++;
+          held_since = cycle;
+          held_phase = HELD_CLEAN;
+        end else if (!frame_ended && slot_idle &&
+                     port_sent[HELD_PORT] == held_head_cells[kind]) begin
+          held_since = cycle;
+          held_write_at = cycle + 1 + (held_round * 7) % (HELD_CYCLES - 20);
+          held_phase = HELD_WAIT;
+        end
+      end
+      HELD_WAIT: begin
+        if (cycle == held_write_at) begin
+          held_write(held_raise[kind]);
+          held_first_writes += (held_head_cells[kind] == 1);
+        end
+        if (cycle >= held_since + HELD_CYCLES) held_phase = HELD_REST;
+      end
+      HELD_REST: begin
+        if (frame_ended) begin
+          held_since = cycle;
+          held_phase = HELD_CLEAN;
+        end
+      end
+      HELD_CLEAN: begin
+        if (cycle == held_since + 2) held_write(0);
+        if (queue_list[target].size() > 0 && !head_stall[target]) dequeue_queue = target;
+        if (cycle > held_since + 2 && reserve[HELD_RAISE_QUEUE] == 0 && free_cells == NUM_CELLS &&
+            release_pipe.size() == 0 && queue_list[target].size() == 0) begin
+          held_rounds_done++;
+          held_round++;
+          held_phase = HELD_SETTLE;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic string finish_held_frame_test(string kind);
+    if (kind != "reserve_raise_held") return "";
+    $display("  held rounds %0d, raises after a first cell %0d, raises after a last cell %0d",
+             held_rounds_done, held_first_writes, held_end_writes);
+    if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+    if (held_rounds_done < 2 * HELD_KINDS) return "every kind of round twice";
+    if (held_first_writes == 0) return "raise while only the first cell is written";
+    if (held_end_writes == 0) return "raise right after the last cell";
+    if (model.count_raise_used == 0) return "cell written from a raise";
     return "";
   endfunction
 
