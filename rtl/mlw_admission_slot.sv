@@ -465,7 +465,9 @@ module mlw_admission_slot
     end
   end
 
-  assign flight_slot = slot_fired ? (cell_written && !slot_cell.last) : slot_frame.active;
+  // After a decision prepared_q still describes the slot port before its last cell, until the next
+  // cell advances, so a cycle without a decision reads the port's own entry.
+  assign flight_slot = slot_fired ? (cell_written && !slot_cell.last) : frame_q[slot_port].active;
 
   // RESTS OF FRAMES IN FLIGHT
   need_t shared_rest_left;

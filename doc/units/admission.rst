@@ -139,6 +139,13 @@ the cell and on its port's frame state. A port has at most one cell in s0 and s1
 cell fired at least one edge before the grant, so the port's frame state is final when s0 is
 registered and is changed by nothing but the cell itself while it waits in s1.
 
+Once the cell has fired, ``prepared_q`` and the slot port keep their values until the next cell
+advances, and ``prepared_q`` then describes the port as it was before that cell. In a cycle in
+which the slot does not fire, the frame in flight on the slot port is therefore read from its own
+entry in ``frame_q``. The guard of RESERVE writes is the only logic that reads it in such a cycle.
+This is a NUM_PORTS-to-1 select of one flop bit by the registered slot port. It meets the slot
+decision only at the multiplexer that the fire already selects, so it adds nothing to the slot path.
+
 We do not select the class column in s0. A column selected there would miss the slot decided in the
 same cycle and the appends, removals, free records and register writes of that cycle. Correcting
 each of the five tests for a written and for a dropped previous cell would need three versions of
