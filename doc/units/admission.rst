@@ -139,6 +139,13 @@ the cell and on its port's frame state. A port has at most one cell in s0 and s1
 cell fired at least one edge before the grant, so the port's frame state is final when s0 is
 registered and is changed by nothing but the cell itself while it waits in s1.
 
+Once the cell has fired, ``prepared_q`` and the slot port keep their values until the next cell
+advances, and ``prepared_q`` then describes the port as it was before that cell. In a cycle in
+which the slot does not fire, the frame in flight on the slot port is therefore read from its own
+entry in ``frame_q``. The guard of RESERVE writes is the only logic that reads it in such a cycle.
+This is a NUM_PORTS-to-1 select of one flop bit by the registered slot port. It meets the slot
+decision only at the multiplexer that the fire already selects, so it adds nothing to the slot path.
+
 We do not select the class column in s0. A column selected there would miss the slot decided in the
 same cycle and the appends, removals, free records and register writes of that cycle. Correcting
 each of the five tests for a written and for a dropped previous cell would need three versions of
@@ -506,7 +513,9 @@ and the staleness bound (V16) or the tree latency (V8). The same bounds catch a 
 
 It also checks that tail-drop mode cuts no frame. A frame is tracked from a written first cell while
 the pushout enable is low, across RESERVE writes. Tracking of every frame stops when the enable
-rises. A later cell of a tracked frame without an error must be written.
+rises. A later cell of a tracked frame without an error must be written. The guard is checked
+against the ports with an open frame. After a RESERVE write in tail-drop mode it must hold every
+one of them, and it never holds a port whose frame has ended.
 
 Testbench
 ---------
@@ -550,6 +559,10 @@ reserve_cut_stale    as reserve_cut, with idle queues rewritten with their own v
 reserve_raise_repeat pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
                      and cells refused that a summed raise would write, with no frame admitted in
                      tail-drop mode cut (V16 and V8)
+reserve_raise_held   tail drop with 64 shared cells, maximum frames from one port held after 1, 2
+                     or 31 cells while the slot is idle, a raise of 33 to 200 cells on an empty
+                     queue written during the hold or in the idle cycle after a last cell, and
+                     every later cell written (V16 and V8)
 slot_limit           one-cell frames from every port to one queue at its class limit, and
                      first cells refused for the limit right after an accepted copy of the same
                      queue
