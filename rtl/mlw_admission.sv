@@ -542,9 +542,7 @@ module mlw_admission
       .response_valid   (queue_admission_response_valid),
       .response_done    (queue_admission_response_done),
       .response_frame   (queue_admission_response_frame),
-      .free_valid       (queue_admission_free_valid),
-      .free_record      (queue_admission_free_record),
-      .free_pushout     (queue_admission_free_pushout),
+      .pushout_counted  (queue_admission_free_pushout),
       .promised_cells   (promised_cells),
       .pushout_issue    (pushout_issue)
   );

@@ -7,7 +7,8 @@ module mlw_pushout_engine
     parameter int unsigned HEADROOM_ENTRIES = 32,
     parameter int unsigned PROMISE_DEPTH = 16,
     localparam int unsigned INDEX_W = $clog2(NUM_QUEUES),
-    localparam int unsigned PROMISE_COUNT_W = $clog2(PROMISE_DEPTH + 1)
+    localparam int unsigned PROMISE_COUNT_W = $clog2(PROMISE_DEPTH + 1),
+    localparam int unsigned PROMISE_INDEX_W = $clog2(PROMISE_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,48 +30,58 @@ module mlw_pushout_engine
     input logic response_done,
     input frame_desc_t response_frame,
 
-    // FREED FRAMES
-    input logic free_valid,
-    input frame_record_t free_record,
-    input logic free_pushout,
+    // PUSHOUT RELEASES COUNTED BY THE RELEASE PIPELINE
+    input logic pushout_counted,
 
     output count_t promised_cells,
     output logic   pushout_issue
 );
 
-  localparam int unsigned RECENT_FRAMES = 4;  // multicast frames of the last pushouts
-  localparam int unsigned HOLD_CYCLES = 3;  // issue to the freed cells in shared free, less one
-  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
+  typedef logic [PROMISE_INDEX_W-1:0] promise_index_t;
 
   logic request_valid_q;
   logic [INDEX_W-1:0] request_queue_q;
-  frame_desc_t issue_frame;
-  frame_cells_t estimate;
-  frame_cells_t estimate_q;
-  logic awaiting_q;
   count_t promised_view;
   logic cells_short;
   logic entries_short;
   logic promise_room;
   logic want;
 
+  // ISSUE
+  frame_desc_t issue_frame;
   logic issue_multicast;
-  logic likely_last;
-  logic [RECENT_FRAMES-1:0] recent_valid_q;
-  cell_id_t [RECENT_FRAMES-1:0] recent_frame_q;
-  count_t hold_cells_q;
-  logic [HOLD_W-1:0] hold_left_q;
-  count_t hold_view;
+  logic [PROMISE_DEPTH-1:0] same_frame;
+  logic takeover;
+  frame_cells_t estimate;
 
-  logic response_unicast;
-  frame_cells_t response_cells;
-  logic free_promised;
+  // REQUEST AWAITING ITS RESPONSE
+  logic awaiting_q;
+  frame_cells_t estimate_q;
+  logic awaiting_multicast_q;
+  cell_id_t awaiting_frame_q;
+  logic [PROMISE_DEPTH-1:0] takeover_q;  // older promises of the same frame
+  logic response_own;
+
+  // PROMISE FIFO
+  logic [PROMISE_DEPTH-1:0] promise_valid_q;
+  cell_id_t [PROMISE_DEPTH-1:0] promise_frame_q;
+  frame_cells_t [PROMISE_DEPTH-1:0] promise_cells_q;
+  promise_index_t promise_read_q;
+  promise_index_t promise_write_q;
+  logic [PROMISE_COUNT_W-1:0] promise_count;
   logic promise_push;
   logic promise_pop;
+  logic [PROMISE_DEPTH-1:0] pop_slot;
   frame_cells_t promise_head;
-  logic promise_empty;
-  logic promise_full;
-  logic [PROMISE_COUNT_W-1:0] promise_count;
+  logic [PROMISE_DEPTH-1:0] taken_slots;
+  frame_cells_t taken_cells;
+
+  function automatic promise_index_t next_index(promise_index_t index);
+    if (index == promise_index_t'(PROMISE_DEPTH - 1)) begin
+      return '0;
+    end
+    return index + 1'b1;
+  endfunction
 
   assign pushout_valid = request_valid_q && pushout_enable;
   assign pushout_queue = request_queue_q;
@@ -80,63 +91,38 @@ module mlw_pushout_engine
   // The queue manager shows a refreshed head in the cycle after a removal, so a valid head is the
   // frame the pushout port will remove. A head that is not valid belongs to an emptied queue, whose
   // pushout is cancelled, and a full frame is assumed until the response withdraws it.
-  assign issue_frame   = queue_head[request_queue_q].frame;
+  assign issue_frame = queue_head[request_queue_q].frame;
+  assign issue_multicast = queue_head_valid[request_queue_q] && issue_frame.multicast;
+
+  // Every multicast copy may be the last one left, so it promises its frame's cells like a unicast
+  // copy. Pushout releases are counted in order, so while an older pushout of the same frame is
+  // still uncounted, only the newest one can free the frame. The new request promises nothing at
+  // issue and takes the older promise over when it is done, so a frame is never promised twice.
+  always_comb begin
+    for (int unsigned slot = 0; slot < PROMISE_DEPTH; slot++) begin
+      same_frame[slot] = promise_valid_q[slot] && !pop_slot[slot]
+          && (promise_frame_q[slot] == issue_frame.frame);
+    end
+    if (awaiting_q && response_done && awaiting_multicast_q
+        && (awaiting_frame_q == issue_frame.frame)) begin
+      same_frame[promise_write_q] = 1'b1;
+    end
+  end
+
+  assign takeover = issue_multicast && (same_frame != '0);
 
   always_comb begin
     if (!queue_head_valid[request_queue_q]) begin
       estimate = frame_cells_t'(MAX_FRAME_CELLS);
-    end else if (issue_frame.multicast) begin
+    end else if (takeover) begin
       estimate = '0;
     end else begin
       estimate = issue_frame.cells;
     end
   end
 
-  // LIKELY LAST COPIES
-  // A multicast copy promises nothing, and its free reaches shared free a few cycles after the
-  // pushout, so one pushout per cycle would push out further copies blind. A copy whose frame lost
-  // another copy to one of the last few pushouts is taken as the last reference, and its cells are
-  // held against the trigger until they can show in shared free. A wrong guess, on a frame with
-  // three or more copies, only delays the next pushout by those cycles.
-  assign issue_multicast = pushout_issue && queue_head_valid[request_queue_q]
-      && issue_frame.multicast;
-
-  always_comb begin
-    likely_last = 1'b0;
-    for (int unsigned slot = 0; slot < RECENT_FRAMES; slot++) begin
-      if (recent_valid_q[slot] && (recent_frame_q[slot] == issue_frame.frame)) begin
-        likely_last = issue_multicast;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recent_valid_q <= '0;
-      recent_frame_q <= '0;
-    end else if (issue_multicast) begin
-      recent_valid_q <= {recent_valid_q[RECENT_FRAMES-2:0], 1'b1};
-      recent_frame_q <= {recent_frame_q[RECENT_FRAMES-2:0], issue_frame.frame};
-    end
-  end
-
-  assign hold_view = ((hold_left_q != '0) ? hold_cells_q : '0)
-      + (likely_last ? count_t'(issue_frame.cells) : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_left_q  <= '0;
-      hold_cells_q <= '0;
-    end else if (likely_last) begin
-      hold_left_q  <= HOLD_W'(HOLD_CYCLES);
-      hold_cells_q <= hold_view;
-    end else if (hold_left_q != '0) begin
-      hold_left_q <= hold_left_q - 1'b1;
-    end
-  end
-
   // TRIGGER
-  assign promised_view = promised_cells + hold_view + (pushout_issue ? count_t'(estimate) : '0);
+  assign promised_view = promised_cells + (pushout_issue ? count_t'(estimate) : '0);
   assign cells_short = ({1'b0, shared_free_cells} + {1'b0, promised_view}) <=
       (COUNT_W + 1)'(HEADROOM_CELLS);
   assign entries_short = ({1'b0, shared_entries} + (COUNT_W + 1)'(pushout_issue)) <=
@@ -158,39 +144,86 @@ module mlw_pushout_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awaiting_q <= 1'b0;
-      estimate_q <= '0;
     end else begin
       awaiting_q <= pushout_issue;
-      if (pushout_issue) begin
-        estimate_q <= estimate;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      estimate_q <= '0;
+      awaiting_multicast_q <= 1'b0;
+      awaiting_frame_q <= '0;
+      takeover_q <= '0;
+    end else if (pushout_issue) begin
+      estimate_q <= estimate;
+      awaiting_multicast_q <= issue_multicast;
+      awaiting_frame_q <= issue_frame.frame;
+      takeover_q <= issue_multicast ? same_frame : '0;
     end
   end
 
   // PROMISES IN FLIGHT
-  // A unicast pushout is freed at least two cycles after its response, and pushout releases
-  // leave the release pipeline in order, so the marked free of a unicast frame always retires
-  // the oldest promise.
-  assign response_unicast = response_valid && response_done && !response_frame.multicast;
-  assign response_cells = response_unicast ? response_frame.cells : '0;
-  assign free_promised = free_valid && free_pushout && (free_record.planned == copies_t'(1));
-  assign promise_push = response_unicast;
-  assign promise_pop = free_promised && !promise_empty;
+  // Every done pushout waits in the FIFO until the release pipeline has counted its release. The
+  // cells are then in free from the next cycle, or the copy was not the last and the promise is
+  // withdrawn. Both retire the oldest promise.
+  assign response_own = response_valid && awaiting_q;
+  assign promise_push = response_own && response_done;
+  assign promise_pop  = pushout_counted && (promise_count != '0);
+  assign promise_head = promise_cells_q[promise_read_q];
 
-  mlw_fifo #(
-      .WIDTH(FRAME_CELLS_W),
-      .DEPTH(PROMISE_DEPTH)
-  ) u_promise_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (promise_push),
-      .push_data(response_frame.cells),
-      .pop      (promise_pop),
-      .pop_data (promise_head),
-      .empty    (promise_empty),
-      .full     (promise_full),
-      .count    (promise_count)
-  );
+  always_comb begin
+    for (int unsigned slot = 0; slot < PROMISE_DEPTH; slot++) begin
+      pop_slot[slot] = promise_pop && (promise_read_q == promise_index_t'(slot));
+    end
+  end
+
+  assign taken_slots = (promise_push ? takeover_q : '0) & promise_valid_q & ~pop_slot;
+
+  // At most one live promise of a frame holds cells, so the taken cells need no adder.
+  always_comb begin
+    taken_cells = '0;
+    for (int unsigned slot = 0; slot < PROMISE_DEPTH; slot++) begin
+      taken_cells = taken_cells | (taken_slots[slot] ? promise_cells_q[slot] : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promise_read_q  <= '0;
+      promise_write_q <= '0;
+      promise_count   <= '0;
+    end else if (promise_push || promise_pop) begin
+      if (promise_push) begin
+        promise_write_q <= next_index(promise_write_q);
+      end
+      if (promise_pop) begin
+        promise_read_q <= next_index(promise_read_q);
+      end
+      promise_count <= promise_count + PROMISE_COUNT_W'(promise_push)
+          - PROMISE_COUNT_W'(promise_pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promise_valid_q <= '0;
+      promise_frame_q <= '0;
+      promise_cells_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < PROMISE_DEPTH; slot++) begin
+        if (promise_push && (promise_write_q == promise_index_t'(slot))) begin
+          promise_valid_q[slot] <= 1'b1;
+          promise_frame_q[slot] <= response_frame.frame;
+          promise_cells_q[slot] <= response_frame.cells;
+        end else if (pop_slot[slot]) begin
+          promise_valid_q[slot] <= 1'b0;
+        end else if (taken_slots[slot]) begin
+          promise_cells_q[slot] <= '0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,24 +231,16 @@ module mlw_pushout_engine
     end else if (pushout_issue || response_valid || promise_pop) begin
       promised_cells <= promised_cells
           + (pushout_issue ? count_t'(estimate) : '0)
-          - ((response_valid && awaiting_q) ? count_t'(estimate_q) : '0)
-          + (promise_push ? count_t'(response_cells) : '0)
+          - (response_own ? count_t'(estimate_q) : '0)
+          + (promise_push ? count_t'(response_frame.cells) : '0)
+          - count_t'(taken_cells)
           - (promise_pop ? count_t'(promise_head) : '0);
     end
   end
 
-  // Room is checked on the count, which leaves space for a response in flight
   // verilator lint_off UNUSEDSIGNAL
   logic unused_signals;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused_signals = ^{
-          promise_full,
-          response_frame.frame,
-          response_frame.bytes,
-          issue_frame.bytes,
-          free_record.tail,
-          free_record.cells,
-          free_record.charge
-      };
+  assign unused_signals = ^{response_frame.bytes, response_frame.multicast, issue_frame.bytes};
 
 endmodule

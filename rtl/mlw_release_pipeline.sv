@@ -218,15 +218,18 @@ module mlw_release_pipeline
   end
 
   // FREED FRAME OUTPUT
-  // The mark names the source of the release that freed the frame, so the pushout engine retires
-  // a promise only on the free of its own pushout.
+  // The pushout mark is raised for every counted pushout release, with or without a free. The
+  // pushout engine retires its oldest promise on each one, because pushout releases are counted in
+  // the order they were done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_buffer_chain_valid   <= 1'b0;
+      queue_buffer_chain_valid <= 1'b0;
       queue_admission_free_valid <= 1'b0;
+      queue_admission_free_pushout <= 1'b0;
     end else begin
-      queue_buffer_chain_valid   <= release_valid_r1 && freed_r1;
+      queue_buffer_chain_valid <= release_valid_r1 && freed_r1;
       queue_admission_free_valid <= release_valid_r1 && freed_r1;
+      queue_admission_free_pushout <= release_valid_r1 && release_pushout_r1;
     end
   end
 
@@ -234,7 +237,6 @@ module mlw_release_pipeline
     if (!rst_n) begin
       queue_buffer_chain <= '0;
       queue_admission_free_record <= '0;
-      queue_admission_free_pushout <= 1'b0;
     end else if (release_valid_r1 && freed_r1) begin
       queue_buffer_chain <= '{
           head: cell_id_t'(release_frame_r1),
@@ -242,7 +244,6 @@ module mlw_release_pipeline
           cells: record_r1.cells
       };
       queue_admission_free_record <= record_r1;
-      queue_admission_free_pushout <= release_pushout_r1;
     end
   end
 

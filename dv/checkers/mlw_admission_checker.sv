@@ -14,7 +14,8 @@ module mlw_admission_checker
     localparam int unsigned NEED_W = FRAME_CELLS_W + PORT_INDEX_W + 1,
     localparam int unsigned OWED_W = $clog2(NUM_PORTS * MAX_FRAME_CELLS + 1),
     localparam int unsigned HELD_W = COUNT_W + QUEUE_INDEX_W,
-    localparam int unsigned CLASS_INDEX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1
+    localparam int unsigned CLASS_INDEX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1,
+    localparam int unsigned PROMISE_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +57,14 @@ module mlw_admission_checker
     input logic [NEED_W-1:0] shared_rest_q,
     input logic [NUM_QUEUES-1:0][OWED_W-1:0] reserved_rest,
     input count_t promised_cells,
+    input logic pushout_counted,
+    input logic promise_awaiting_q,
+    input frame_cells_t promise_estimate_q,
+    input logic promise_awaiting_multicast_q,
+    input cell_id_t promise_awaiting_frame_q,
+    input logic [PROMISE_DEPTH-1:0] promise_valid_q,
+    input cell_id_t [PROMISE_DEPTH-1:0] promise_frame_q,
+    input frame_cells_t [PROMISE_DEPTH-1:0] promise_cells_q,
     input logic [HELD_W-1:0] held_cells,
     input logic [HELD_W-1:0] held_entries_q,
     input logic [OWED_W-1:0] owed_total_q,
@@ -255,6 +264,50 @@ module mlw_admission_checker
   a_promised_cells_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) int'(promised_cells) <= PROMISED_MAX);
 
+  // PROMISED CELLS
+  // The running total is the request awaiting its response plus the promises not yet counted by
+  // the release pipeline. Each counted pushout release retires one promise, and no frame has
+  // cells in two promises.
+  int unsigned promise_sum;
+  int unsigned promise_live;
+
+  always_comb begin
+    promise_sum  = promise_awaiting_q ? int'(promise_estimate_q) : 0;
+    promise_live = 0;
+    for (int unsigned slot = 0; slot < PROMISE_DEPTH; slot++) begin
+      if (promise_valid_q[slot]) begin
+        promise_sum  += int'(promise_cells_q[slot]);
+        promise_live += 1;
+      end
+    end
+  end
+
+  a_promised_cells_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(promised_cells) == promise_sum);
+
+  a_promised_cells_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !promise_awaiting_q && promise_live == 0 |-> promised_cells == '0);
+
+  a_counted_release_promised :
+  assert property (@(posedge clk) disable iff (!rst_n) pushout_counted |-> promise_live != 0);
+
+  for (genvar first = 0; first < PROMISE_DEPTH; first++) begin : g_promise_once
+    a_awaiting_not_promised_twice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      promise_awaiting_q && promise_awaiting_multicast_q && promise_estimate_q != '0
+          && promise_valid_q[first] && promise_frame_q[first] == promise_awaiting_frame_q
+          |-> promise_cells_q[first] == '0);
+
+    for (genvar second = first + 1; second < PROMISE_DEPTH; second++) begin : g_pair
+      a_frame_promised_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        promise_valid_q[first] && promise_valid_q[second]
+            && promise_frame_q[first] == promise_frame_q[second]
+            |-> promise_cells_q[first] == '0 || promise_cells_q[second] == '0);
+    end
+  end
+
   // FRAMES IN FLIGHT
   // The engine reads a later cell's charge queue in the column of the cell's class, so a later
   // cell must carry its frame's class, and a first cell never meets an open frame on its port.
@@ -402,6 +455,14 @@ bind mlw_admission mlw_admission_checker #(
     .shared_rest_q                 (u_slot.shared_rest_q),
     .reserved_rest                 (reserved_rest),
     .promised_cells                (promised_cells),
+    .pushout_counted               (queue_admission_free_pushout),
+    .promise_awaiting_q            (u_pushout_engine.awaiting_q),
+    .promise_estimate_q            (u_pushout_engine.estimate_q),
+    .promise_awaiting_multicast_q  (u_pushout_engine.awaiting_multicast_q),
+    .promise_awaiting_frame_q      (u_pushout_engine.awaiting_frame_q),
+    .promise_valid_q               (u_pushout_engine.promise_valid_q),
+    .promise_frame_q               (u_pushout_engine.promise_frame_q),
+    .promise_cells_q               (u_pushout_engine.promise_cells_q),
     .held_cells                    (held_cells),
     .held_entries_q                (u_entries.held_entries_q),
     .owed_total_q                  (u_slot.owed_total_q),

@@ -155,6 +155,7 @@ module mlw_admission_env
   int hot_queues;
   bit single_destination;  // every frame goes to queue 0
   bit broadcast;  // a multicast frame goes to every port
+  bit copy_pair;  // a multicast frame goes to ports 0 and 1 in class 0
   bit reserve_meets_slot;
   int reset_every;
   int preload_cells;
@@ -188,6 +189,7 @@ module mlw_admission_env
     int due;
     int id;
     bit pushout;
+    bit freed;
   } release_t;
 
   model_t model;
@@ -231,6 +233,7 @@ module mlw_admission_env
   int append_fifo;
   bit quiet;
   int same_cycle_rewrites;
+  int last_copies_pushed;  // multicast frames freed by a pushout release
   int stable_cycles;
   int stable_checks;
   int previous_keys[NUM_QUEUES];
@@ -295,6 +298,7 @@ module mlw_admission_env
     limit_every = 0;
     single_destination = 0;
     broadcast = 0;
+    copy_pair = 0;
     reserve_meets_slot = 0;
     reset_every = 0;
     case (test_name.substr(
@@ -448,6 +452,16 @@ module mlw_admission_env
         frame_cells_max = (NUM_CELLS >= 1024) ? 8 : 3;
         preload_cells = NUM_CELLS - NUM_CELLS / 8;
       end
+      "last_copy": begin
+        copy_pair = 1;
+        multicast_percent = 60;
+        load_percent = 90;
+        drain_percent = 4;
+        pushout_ready_percent = 90;
+        head_stall_percent = 0;
+        preload_cells = NUM_CELLS - NUM_CELLS / 16;
+        test_cycles = 2 * test_cycles;
+      end
       "slot_reset": begin
         reset_every = 400;
         next_reset = 400;
@@ -489,6 +503,9 @@ module mlw_admission_env
       port_destinations[port] = 16'(1) << $urandom_range(NUM_PORTS - 1, 0) % 2;
       port_class[port] = $urandom_range(hot_queues - 1, 0) % NUM_CLASSES;
       if (port_class[port] == PROTECTED) port_class[port] = 0;
+    end else if (copy_pair && chance(multicast_percent)) begin
+      port_destinations[port] = 16'b11;
+      port_class[port] = 0;
     end else if (chance(multicast_percent)) begin
       port_destinations[port] = 16'($urandom_range(65535, 1)) & 16'((1 << NUM_PORTS) - 1);
       if (port_destinations[port] == 0) port_destinations[port] = 1;
@@ -568,13 +585,18 @@ module mlw_admission_env
     model.reset();
   endfunction
 
+  // Every pushout release is counted in order, and the count is reported whether or not it frees
+  // the frame. An egress release is reported only when it frees the frame.
   function automatic void release_copy(int id, bit by_pushout);
+    bit freed;
     frame_table[id].released++;
-    if (frame_table[id].released == frame_table[id].planned) begin
+    freed = frame_table[id].released == frame_table[id].planned;
+    if (freed && by_pushout && frame_table[id].planned > 1) last_copies_pushed++;
+    if (freed || by_pushout) begin
       int due = cycle + $urandom_range(4, 2);
       if (due < last_release_due) due = last_release_due;
       last_release_due = due;
-      release_pipe.push_back('{due: due, id: id, pushout: by_pushout});
+      release_pipe.push_back('{due: due, id: id, pushout: by_pushout, freed: freed});
     end
   endfunction
 
@@ -585,6 +607,7 @@ module mlw_admission_env
   bit release_now;
   bit release_protected_now;
   bit free_now;
+  bit counted_now;
   int free_id_now;
 
   function automatic slot_cell_t next_cell(int port);
@@ -629,7 +652,11 @@ module mlw_admission_env
       while (!head.copies[destination]) destination++;
       append_now = 1;
       append_queue_now = destination * NUM_CLASSES + head.class_index;
-      append_copy = '{id: head.id, cells: head.cells, multicast: ones(head.copies) > 1};
+      append_copy = '{
+          id: head.id,
+          cells: head.cells,
+          multicast: frame_table[head.id].planned > 1
+      };
       head.copies[destination] = 0;
       replicator_fifo[append_fifo][0] = head;
       if (head.copies == 0) begin
@@ -658,6 +685,7 @@ module mlw_admission_env
     end
     if (dequeue_queue < 0 && !quiet && chance(drain_percent)) begin
       int start = $urandom_range(NUM_QUEUES - 1, 0);
+      if (copy_pair && chance(40)) start = $urandom_range(1, 0) * NUM_CLASSES;
       for (int offset = 0; offset < NUM_QUEUES; offset++) begin
         int queue = (start + offset) % NUM_QUEUES;
         if (dequeue_queue < 0 && queue_list[queue].size() > 0 && !head_stall[queue]) begin
@@ -667,9 +695,10 @@ module mlw_admission_env
     end
 
     // free records
-    free_now = release_pipe.size() > 0 && release_pipe[0].due <= cycle;
+    counted_now = release_pipe.size() > 0 && release_pipe[0].due <= cycle;
+    free_now = counted_now && release_pipe[0].freed;
     queue_admission_free_valid = free_now;
-    queue_admission_free_pushout = free_now && release_pipe[0].pushout;
+    queue_admission_free_pushout = counted_now && release_pipe[0].pushout;
     queue_admission_free_record = '0;
     if (free_now) begin
       frame_entry_t entry;
@@ -794,7 +823,7 @@ module mlw_admission_env
     model.replicator_release_valid = release_now;
     model.replicator_release_protected = release_now && release_protected_now;
     model.free_valid = free_now;
-    model.free_pushout = free_now && release_pipe[0].pushout;
+    model.free_pushout = counted_now && release_pipe[0].pushout;
     if (free_now) begin
       model.free_record_cells   = frame_table[free_id_now].cells;
       model.free_record_planned = frame_table[free_id_now].planned;
@@ -807,6 +836,7 @@ module mlw_admission_env
     model.response_multicast = response_next_copy.multicast;
     model.response_queue = response_next_queue;
     model.response_cells = response_next_copy.cells;
+    model.response_frame = response_next_copy.id;
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       model.class_limit[class_index] = class_limit[class_index];
     end
@@ -971,8 +1001,8 @@ module mlw_admission_env
     if (free_now) begin
       free_cells += frame_table[free_id_now].cells;
       frame_table.delete(free_id_now);
-      void'(release_pipe.pop_front());
     end
+    if (counted_now) void'(release_pipe.pop_front());
 
     if (write_queue >= 0) reserve[write_queue] = write_value;
 
@@ -1028,6 +1058,8 @@ module mlw_admission_env
              model.count_kept_used, model.count_shortfall_replaced);
     $display("  after an accepted copy: limit %0d entries %0d, RESERVE in the slot %0d, resets %0d",
              limit_after_accept, entries_after_accept, reserve_in_slot, mid_frame_resets);
+    $display("  last copies pushed out %0d, promises taken over %0d", last_copies_pushed,
+             model.count_takeovers);
     case (kind)
       "refusal": begin
         if (model.count_refused_limit == 0) missing = "limit refusal";
@@ -1093,6 +1125,10 @@ module mlw_admission_env
       end
       "slot_reset": begin
         if (mid_frame_resets < 4) missing = "reset with cells in both slot stages";
+      end
+      "last_copy": begin
+        if (last_copies_pushed < 20) missing = "last copy of a multicast frame pushed out";
+        if (model.count_takeovers < 5) missing = "promise taken over by a later copy";
       end
       default: missing = finish_shortfall_test(kind);
     endcase

@@ -38,11 +38,6 @@ class mlw_admission_model #(
   int head_cells[NUM_QUEUES];
   bit head_multicast[NUM_QUEUES];
   int head_frame[NUM_QUEUES];
-  int recent_frames[$];
-  int hold_cells;
-  int hold_left;
-  bit likely_last;
-  int hold_view;
   bit head_valid[NUM_QUEUES];
   bit append_valid;
   int append_queue;
@@ -61,6 +56,7 @@ class mlw_admission_model #(
   bit response_multicast;
   int response_queue;
   int response_cells;
+  int response_frame;
   int class_limit[NUM_CLASSES];
   int reserve[NUM_QUEUES];
   bit reserve_write_valid;
@@ -120,8 +116,14 @@ class mlw_admission_model #(
   int request_queue;
   bit awaiting;
   int awaiting_estimate;
+  int awaiting_frame;
+  bit awaiting_multicast;
   int promised;
-  int promises[$];
+  typedef struct {
+    int frame;
+    int cells;
+  } promise_t;
+  promise_t promises[$];
   int max_queue;
   int runner_queue;
   int scan_queue;
@@ -178,6 +180,7 @@ class mlw_admission_model #(
   int count_done;
   int count_cancelled;
   int count_retired;
+  int count_takeovers;
   int count_max_by_append;
   int count_max_by_removal;
   int count_max_by_runner;
@@ -242,11 +245,10 @@ class mlw_admission_model #(
     request_queue = 0;
     awaiting = 0;
     awaiting_estimate = 0;
+    awaiting_frame = 0;
+    awaiting_multicast = 0;
     promised = 0;
     promises.delete();
-    recent_frames.delete();
-    hold_cells = 0;
-    hold_left = 0;
     max_queue = 0;
     runner_queue = 0;
     scan_queue = 0;
@@ -363,19 +365,33 @@ class mlw_admission_model #(
   endfunction
 
   // PUSHOUT TRIGGER
+  function bit counted_pop();
+    return free_pushout && promises.size() > 0;
+  endfunction
+
   function void evaluate_pushout();
     bit issue;
+    bit earlier;
     int view;
     expect_pushout_valid = request_valid && pushout_enable;
     expect_pushout_queue = request_queue;
     issue = expect_pushout_valid && pushout_ready;
+    // A multicast copy promises its frame's cells, unless an earlier pushout of the same frame is
+    // still uncounted. Then it takes that promise over when it is done.
+    earlier = 0;
+    if (head_valid[request_queue] && head_multicast[request_queue]) begin
+      for (int index = counted_pop() ? 1 : 0; index < promises.size(); index++) begin
+        if (promises[index].frame == head_frame[request_queue]) earlier = 1;
+      end
+      if (awaiting && response_valid && response_done && awaiting_multicast &&
+          awaiting_frame == head_frame[request_queue]) begin
+        earlier = 1;
+      end
+    end
     if (!head_valid[request_queue]) estimate = FRAME_CELLS;
-    else if (head_multicast[request_queue]) estimate = 0;
+    else if (earlier) estimate = 0;
     else estimate = head_cells[request_queue];
-    likely_last = issue && head_valid[request_queue] && head_multicast[request_queue] &&
-        (head_frame[request_queue] inside {recent_frames});
-    hold_view = (hold_left > 0 ? hold_cells : 0) + (likely_last ? head_cells[request_queue] : 0);
-    view = promised + hold_view + (issue ? estimate : 0);
+    view = promised + (issue ? estimate : 0);
     want = pushout_enable && key[expect_max_queue] > 0 &&
         (shared_free + view <= HEADROOM_CELLS ||
          shared_entries + (issue ? 1 : 0) <=
@@ -773,8 +789,8 @@ class mlw_admission_model #(
     // pushout promises
     begin
       int change = 0;
-      bit unicast_done = response_valid && response_done && !response_multicast;
-      bit pop = free_valid && free_pushout && free_record_planned == 1 && promises.size() > 0;
+      bit done = response_valid && response_done;
+      bit pop = counted_pop();
       if (issue) begin
         change += estimate;
         count_issued++;
@@ -783,26 +799,29 @@ class mlw_admission_model #(
       if (response_valid && response_done) count_done++;
       if (response_valid && !response_done) count_cancelled++;
       if (pop) begin
-        change -= promises[0];
+        change -= promises[0].cells;
         void'(promises.pop_front());
         count_retired++;
       end
-      if (unicast_done) begin
+      if (done) begin
+        if (awaiting_multicast && awaiting_estimate == 0) count_takeovers++;
+        if (awaiting_multicast) begin
+          foreach (promises[index]) begin
+            if (promises[index].frame == response_frame) begin
+              change -= promises[index].cells;
+              promises[index].cells = 0;
+            end
+          end
+        end
         change += response_cells;
-        promises.push_back(response_cells);
+        promises.push_back('{frame: response_frame, cells: response_cells});
       end
       promised += change;
       awaiting = issue;
-      if (issue) awaiting_estimate = estimate;
-      if (issue && head_valid[request_queue] && head_multicast[request_queue]) begin
-        recent_frames.push_back(head_frame[request_queue]);
-        if (recent_frames.size() > 4) void'(recent_frames.pop_front());
-      end
-      if (likely_last) begin
-        hold_cells = hold_view;
-        hold_left  = 3;
-      end else if (hold_left > 0) begin
-        hold_left--;
+      if (issue) begin
+        awaiting_estimate = estimate;
+        awaiting_frame = head_frame[request_queue];
+        awaiting_multicast = head_valid[request_queue] && head_multicast[request_queue];
       end
     end
     request_valid = want;
