@@ -340,30 +340,33 @@ Pushout
 
 While pushout is enabled, key[Max] is above zero, and either shared free plus the cells promised by
 pushouts in flight is at most H, or shared entries plus the entries promised by pushouts in flight
-is at most H_e, the engine removes the head frame copy of Max, one removal per cycle. A unicast
-copy promises its cells, and a multicast copy promises none, because its cells stay until its last
-copy is released. Every removal is checked against the queue as it is at that cycle: the queue
-holds a frame, is not a protected-class queue, is not being dequeued by its egress port in the same
-cycle, and keeps ``len - head cells >= reserve``. So the protected class is never a victim and no
-queue is pushed below its reserve. A frame whose transmission has started has already left its
-queue, so pushout takes the next frame.
+is at most H_e, the engine removes the head frame copy of Max, one removal per cycle. Every removed
+copy promises its frame's cells until its release is counted, because any copy can be the last one
+left, including a copy of a frame stored for several copies whose other copies have been sent.
+Every removal is checked against the queue as it is at that cycle: the queue holds a frame, is not a
+protected-class queue, is not being dequeued by its egress port in the same cycle, and keeps
+``len - head cells >= reserve``. So the protected class is never a victim and no queue is pushed
+below its reserve. A frame whose transmission has started has already left its queue, so pushout
+takes the next frame.
 
 The engine decides in cycle x whether a removal is requested in cycle x+1. It decides on shared free
 of cycle x, which is FREE_CELLS as a read with its setup phase in cycle x returns it, less held of
 cycle x (HELD_CELLS shows it in cycle x+2), together with the cells promised by the requests made up
 to cycle x. A cell written in cycle x is counted in free from cycle x+1, and so is a chain freed in
 cycle x. The cells of a multicast frame count only once the last copy's release has freed them.
-Three more rules apply to the promised cells and to the requests:
+Four more rules apply to the promised cells and to the requests:
 
-* A request taken in cycle t promises the head cells of a unicast head, nothing for a multicast
-  head, and 32 cells when the queue shows no head. The answer in cycle t+1 replaces this from cycle
-  t+2 with the cells of a removed unicast copy, or withdraws it. The cells of a removed unicast
-  copy stay promised until they are back in free.
-* A request taken on a multicast copy whose frame lost another copy to one of the last four
-  requests taken on multicast copies counts that frame's cells as promised in cycle t and the three
-  cycles after it. The three cycles are the time from the removal to the free in this design, and they depend
-  on the latency of the queue manager and the cell buffer.
-* No removal is requested while 15 or 16 removed unicast copies wait for their free records. The
+* A request taken in cycle t promises the head cells of the queue, for a unicast and a multicast
+  head alike, and 32 cells when the queue shows no head. The answer in cycle t+1 replaces this from
+  cycle t+2 with the cells of the removed copy, or withdraws it.
+* The cells of a removed copy stay promised up to and including the cycle in which the queue
+  manager counts its release. Releases of removed copies are counted in the order of the removals,
+  each no earlier than cycle t+3. When the copy is the last one of its frame, the frame's chain is
+  freed in that cycle. Otherwise the promise is withdrawn there.
+* While an earlier removed copy of the same frame is still uncounted, a request on a multicast copy
+  promises nothing in cycle t and takes the earlier promise over from cycle t+2 if it is done. The
+  cells of a frame are therefore never promised twice.
+* No removal is requested while 15 or 16 removed copies wait for their releases to be counted. The
   queue manager takes no removal while its FIFO of pushout releases is full or the cell buffer has
   paused the chains, and it answers a request presented then as cancelled.
 

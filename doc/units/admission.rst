@@ -432,24 +432,37 @@ request is presented gated by the current pushout enable, so clearing the enable
 the next cycle. A request decided on a queue that an earlier pushout has just emptied or made
 ineligible is cancelled by the queue manager, which re-checks every request.
 
-A request accepted in cycle t promises the head cells of its queue when the head is valid and
-unicast, nothing for a multicast head, and 32 cells when the queue shows no valid head (it was just
-emptied, and the request will be cancelled). The response
-in t+1 replaces that estimate with the real cells of a done unicast copy, or withdraws it. A done
-unicast promise waits in a 16-entry FIFO until its free record arrives, and no request is issued
-while fewer than two FIFO places are free.
+A request accepted in cycle t promises the head cells of its queue when the head is valid, unicast
+or multicast, and 32 cells when the queue shows no valid head (it was just emptied, and the request
+will be cancelled). The response in t+1 replaces that estimate with the real cells of a done copy,
+or withdraws it. A done promise waits in a 16-entry FIFO with its frame id until the release
+pipeline has counted the copy's release, and no request is issued while fewer than two FIFO places
+are free.
 
-A free record that a pushout release completed carries ``queue_admission_free_pushout``. The
-engine retires its oldest promise only on such a record for a unicast frame. Pushout releases leave
-the release pipeline in order, so that record is always the promise's own, and an egress release
-never retires a promise. The queue manager's checker asserts that a marked unicast free belongs to
-the oldest done unicast pushout not yet freed.
+The release pipeline raises ``queue_admission_free_pushout`` for one cycle for every pushout
+release it counts. With ``queue_admission_free_valid`` the release freed the frame, and its cells
+are in ``buffer_free_cells`` from the next cycle. Without it the copy was not the last one, and the
+promise is simply withdrawn. Either way the engine retires its oldest promise, because pushout
+releases leave the release pipeline in the order they were done. An egress release never retires a
+promise. The queue manager's checker asserts that a marked unicast free belongs to the oldest done
+unicast pushout not yet freed.
 
-A multicast copy promises no cells, and a frame freed by its last pushout reaches shared free about
-four cycles later. To avoid pushing out further copies in that gap, the engine remembers the frames
-of its last four multicast pushouts. A request on a copy of one of those frames counts the frame's
-cells against the cell trigger for three cycles. The three cycles are the measured time from the
-pushout to the free, so they depend on the latency of the queue manager and the cell buffer.
+Every multicast copy promises its cells because any copy may be the last one left, and the engine
+cannot see whether the other copies were sent. Knowing it at issue would take the release count of
+the head's frame: a second read port on the count RAM, or a NUM_CELLS-bit flag vector with a read
+multiplexer at every head refresh, plus forwarding from the release FIFO. The price of promising
+every copy is that a copy that was not the last holds its cells against the cell trigger until its
+release is counted, about three cycles. While the cell trigger alone drives pushouts, a frame with
+many copies in long queues is therefore removed at one copy per release latency rather than one
+per cycle.
+
+Of several uncounted removals of one frame only the newest can free it, since their releases are
+counted in order. A request on a multicast head whose frame has an uncounted promise, or whose frame
+is that of the request answered as done in the same cycle, promises nothing at issue. When it is
+done it pushes the frame's cells and clears the cells of the older promises of that frame, which
+stay in the FIFO until their releases are counted. A frame's cells are thus promised once, and at
+most one live promise of a frame holds cells, so the cleared cells are taken with an OR rather than
+an adder. The match costs one 12-bit compare per FIFO slot on the head frame of the request.
 
 Max tracking (V16)
 ------------------
@@ -500,8 +513,10 @@ first cell never meets a frame in flight on its port and that a later cell keeps
 that the look-ahead values of the slot cell equal its port's frame state and class decode, bounds that catch a wrap of ``used``, ``pending``,
 ``pending_frames``, the replicator slots and the promised cells, promised entries never above
 ``queue_free_entries``, requests only on the previous cycle's Max with a key above zero, never on the
-protected class and only while enabled, one response per accepted request, the reported key of Max,
-and the staleness bound (V16) or the tree latency (V8). The same bounds catch a wrap of
+protected class and only while enabled, one response per accepted request, the promised cells
+against the request awaiting its response plus the promise FIFO (zero when nothing is in flight), a
+live promise for every counted pushout release, no frame with cells in two promises, the reported
+key of Max, and the staleness bound (V16) or the tree latency (V8). The same bounds catch a wrap of
 ``shared_rest`` and ``reserved_rest``.
 
 It also checks that tail-drop mode cuts no frame. A frame is tracked from a written first cell while
@@ -557,5 +572,7 @@ slot_entries         broadcast first cells back to back with few free entries, a
                      refused right after the slot just before accepted copies
 slot_reserve         RESERVE written on the charge queue of the first cell being decided
 slot_reset           resets while both slot stages hold cells and the slot port is in mid-frame
+last_copy            two-copy frames on ports 0 and 1 whose other copy is often sent first, at
+                     least 20 last copies pushed out and 5 promises taken over by a later copy
 random               everything at once, with a reset in the middle
 ==================== ==========================================================================
