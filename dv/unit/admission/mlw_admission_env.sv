@@ -937,12 +937,14 @@ module mlw_admission_env
     charge_now = admission_ingress_charge_s1;
     copies_now = admission_ingress_copies_s1;
 
-    // the queue manager checks a pushout against the queue as it is now
+    // the queue manager checks a pushout against the queue as it is now, and removes only a head
+    // that it shows
     pushout_now = admission_queue_pushout_valid && queue_admission_pushout_ready;
     pushout_done_now = 0;
     if (pushout_now) begin
       int queue = int'(admission_queue_pushout_queue);
-      pushout_done_now = queue_list[queue].size() > 0 && queue != dequeue_queue &&
+      pushout_done_now = queue_list[queue].size() > 0 && !head_stall[queue] &&
+          queue != dequeue_queue &&
           queue % NUM_CLASSES != PROTECTED &&
           queue_cells[queue] - queue_list[queue][0].cells >= reserve[queue];
     end
@@ -1128,7 +1130,9 @@ module mlw_admission_env
       end
       "last_copy": begin
         if (last_copies_pushed < 20) missing = "last copy of a multicast frame pushed out";
-        if (model.count_takeovers < 5) missing = "promise taken over by a later copy";
+        if (!EXACT_VICTIM && model.count_takeovers < 5) begin
+          missing = "promise taken over by a later copy";
+        end
       end
       default: missing = finish_shortfall_test(kind);
     endcase

@@ -164,6 +164,8 @@ module mlw_queue_manager_bench
   int due_frames[$];
   int pushout_waiting[$];  // pushed-out frames in the release FIFO
   int promises[$];  // unicast frames pushed out and not yet freed
+  int counted_order[$];  // every done pushout until the pipeline counts its release
+  int cover_counted_kept;
   int reserve[NUM_QUEUES];
   bit removed_last[NUM_QUEUES];
   bit removed_now[NUM_QUEUES];
@@ -256,6 +258,7 @@ module mlw_queue_manager_bench
     due_frames.delete();
     pushout_waiting.delete();
     promises.delete();
+    counted_order.delete();
     expect_dequeue = '{valid: 0, done: 0, queue: 0, frame: '0};
     expect_pushout = '{valid: 0, done: 0, queue: 0, frame: '0};
     ready_last = 0;
@@ -551,6 +554,7 @@ module mlw_queue_manager_bench
       count_release(int'(copy.frame.frame), 0);
       pushout_waiting.push_back(int'(copy.frame.frame));
       if (!copy.frame.multicast) promises.push_back(int'(copy.frame.frame));
+      counted_order.push_back(int'(copy.frame.frame));
     end
     if (request.append) begin
       lists[request.append_queue].push_back('{frame: request.append_frame, entry: -1,
@@ -677,7 +681,30 @@ module mlw_queue_manager_bench
                    queue_admission_response_done, queue_admission_response_queue,
                    queue_admission_response_frame);
     check_chains();
+    check_counted();
     check_state();
+  endfunction
+
+  // PUSHOUT RELEASES COUNTED
+  // The pushout mark rises once for every done pushout, in order. It comes with the free of the
+  // frame when that release was the last, and alone otherwise.
+  function automatic void check_counted();
+    int frame;
+    if (queue_admission_free_pushout !== 1'b1) return;
+    if (counted_order.size() == 0) begin
+      fail("pushout release counted with no done pushout waiting");
+      return;
+    end
+    frame = counted_order.pop_front();
+    if (queue_admission_free_valid === 1'b1) begin
+      if (int'(queue_buffer_chain.head) != frame) begin
+        fail($sformatf("pushout release of frame %0d counted with the free of frame %0d", frame,
+                       int'(queue_buffer_chain.head)));
+      end
+    end else begin
+      cover_counted_kept++;
+      if (!frames[frame].live) fail($sformatf("frame %0d counted as kept but not in use", frame));
+    end
   endfunction
 
   // REQUEST BUILDERS
@@ -1307,6 +1334,7 @@ module mlw_queue_manager_bench
     cover_marked_unicast = 0;
     cover_marked_multicast = 0;
     cover_same_size_passed = 0;
+    cover_counted_kept = 0;
     rst_n = 0;
     drive_idle();
     foreach (reserve[queue]) reserve[queue] = 0;
@@ -1395,6 +1423,10 @@ module mlw_queue_manager_bench
           expect_count("entry stash reads", cover_stash_fill, NUM_CELLS / 8);
         end
       endcase
+      $display("%s: pushout releases counted without a free %0d", test_name, cover_counted_kept);
+      if (mode == "random") begin
+        expect_count("pushout release counted without a free", cover_counted_kept, 5);
+      end
       $display("RESULT %s PASS", test_name);
       $finish;
     end
