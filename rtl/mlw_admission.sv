@@ -39,7 +39,7 @@ module mlw_admission
     input logic replicator_admission_release_protected,
     input logic queue_admission_free_valid,
     input frame_record_t queue_admission_free_record,
-    input logic queue_admission_free_pushout,
+    input logic queue_admission_pushout_counted,
     input logic queue_egress_response_valid,
     input logic queue_egress_response_done,
     input queue_id_t queue_egress_response_queue,
@@ -542,7 +542,7 @@ module mlw_admission
       .response_valid   (queue_admission_response_valid),
       .response_done    (queue_admission_response_done),
       .response_frame   (queue_admission_response_frame),
-      .pushout_counted  (queue_admission_free_pushout),
+      .pushout_counted  (queue_admission_pushout_counted),
       .promised_cells   (promised_cells),
       .pushout_issue    (pushout_issue)
   );

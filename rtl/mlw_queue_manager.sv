@@ -46,7 +46,7 @@ module mlw_queue_manager
     input logic buffer_queue_chain_pause,
     output logic queue_admission_free_valid,
     output frame_record_t queue_admission_free_record,
-    output logic queue_admission_free_pushout,
+    output logic queue_admission_pushout_counted,
 
     // CONFIGURATION
     input count_t [NUM_QUEUES-1:0] csr_reserve,
@@ -132,22 +132,22 @@ module mlw_queue_manager
   mlw_release_pipeline #(
       .NUM_CELLS(NUM_CELLS)
   ) u_release_pipeline (
-      .clk                          (clk),
-      .rst_n                        (rst_n),
-      .ingress_queue_record_valid_s1(ingress_queue_record_valid_s1),
-      .ingress_queue_record_frame_s1(ingress_queue_record_frame_s1),
-      .ingress_queue_record_s1      (ingress_queue_record_s1),
-      .egress_queue_release_valid   (egress_queue_release_valid),
-      .egress_queue_release_frame   (egress_queue_release_frame),
-      .state_release_valid          (state_release_valid),
-      .state_release_frame          (state_release_frame),
-      .release_state_pushout_ready  (release_state_pushout_ready),
-      .queue_buffer_chain_valid     (queue_buffer_chain_valid),
-      .queue_buffer_chain           (queue_buffer_chain),
-      .buffer_queue_chain_pause     (buffer_queue_chain_pause),
-      .queue_admission_free_valid   (queue_admission_free_valid),
-      .queue_admission_free_record  (queue_admission_free_record),
-      .queue_admission_free_pushout (queue_admission_free_pushout)
+      .clk                            (clk),
+      .rst_n                          (rst_n),
+      .ingress_queue_record_valid_s1  (ingress_queue_record_valid_s1),
+      .ingress_queue_record_frame_s1  (ingress_queue_record_frame_s1),
+      .ingress_queue_record_s1        (ingress_queue_record_s1),
+      .egress_queue_release_valid     (egress_queue_release_valid),
+      .egress_queue_release_frame     (egress_queue_release_frame),
+      .state_release_valid            (state_release_valid),
+      .state_release_frame            (state_release_frame),
+      .release_state_pushout_ready    (release_state_pushout_ready),
+      .queue_buffer_chain_valid       (queue_buffer_chain_valid),
+      .queue_buffer_chain             (queue_buffer_chain),
+      .buffer_queue_chain_pause       (buffer_queue_chain_pause),
+      .queue_admission_free_valid     (queue_admission_free_valid),
+      .queue_admission_free_record    (queue_admission_free_record),
+      .queue_admission_pushout_counted(queue_admission_pushout_counted)
   );
 
 endmodule

@@ -26,7 +26,7 @@ module mlw_release_pipeline
     input logic buffer_queue_chain_pause,
     output logic queue_admission_free_valid,
     output frame_record_t queue_admission_free_record,
-    output logic queue_admission_free_pushout
+    output logic queue_admission_pushout_counted
 );
 
   localparam int unsigned PUSHOUT_DEPTH = 4;
@@ -225,11 +225,11 @@ module mlw_release_pipeline
     if (!rst_n) begin
       queue_buffer_chain_valid <= 1'b0;
       queue_admission_free_valid <= 1'b0;
-      queue_admission_free_pushout <= 1'b0;
+      queue_admission_pushout_counted <= 1'b0;
     end else begin
       queue_buffer_chain_valid <= release_valid_r1 && freed_r1;
       queue_admission_free_valid <= release_valid_r1 && freed_r1;
-      queue_admission_free_pushout <= release_valid_r1 && release_pushout_r1;
+      queue_admission_pushout_counted <= release_valid_r1 && release_pushout_r1;
     end
   end
 

@@ -446,7 +446,7 @@ or withdraws it. A done promise waits in a 16-entry FIFO with its frame id until
 pipeline has counted the copy's release, and no request is issued while fewer than two FIFO places
 are free.
 
-The release pipeline raises ``queue_admission_free_pushout`` for one cycle for every pushout
+The release pipeline raises ``queue_admission_pushout_counted`` for one cycle for every pushout
 release it counts. With ``queue_admission_free_valid`` the release freed the frame, and its cells
 are in ``buffer_free_cells`` from the next cycle. Without it the copy was not the last one, and the
 promise is simply withdrawn. Either way the engine retires its oldest promise, because pushout

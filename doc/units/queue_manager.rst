@@ -101,16 +101,15 @@ update     released = the frame's slot of the forwarded word, else of the RAM wo
            has been written since reset, else 0. When released + 1 = planned the frame is freed
            and its slot is set back to 0. Otherwise released + 1 is written to the slot.
 output     ``queue_buffer_chain`` = {frame id, record tail, record cells},
-           ``queue_admission_free_record`` = the record and ``queue_admission_free_pushout`` = the
-           source of the freeing release, all registered and valid together
+           ``queue_admission_free_record`` = the record, all registered and valid together, and
+           ``queue_admission_pushout_counted`` for every counted pushout release
 ========== ========================================================================================
 
-``queue_admission_free_pushout`` is high when the release that freed the frame came from the
-pushout port, and low when it came from the egress. A pushed-out unicast frame is always freed by
-its own pushout release, so the pushout engine retires a promise only on a marked unicast free.
-Because pushout releases pass the pipeline in the order they were done, the marked unicast frees
-arrive in the order of the done unicast pushout responses. A multicast frame is marked by whichever
-of its releases completes the count, which the pushout engine ignores.
+``queue_admission_pushout_counted`` is high for one cycle for every pushout release that the
+pipeline counts, whether or not it frees the frame. With ``queue_admission_free_valid`` that release
+freed the frame. Because pushout releases pass the pipeline in the order they were done, the marks
+arrive in the order of the done pushout responses, and the pushout engine retires its oldest
+promise on each.
 
 * An egress release in cycle T frees its frame (when it is the last copy) on the chain output in
   cycle T+2. A pushout done in cycle T enters the FIFO at the end of T and frees its frame no

@@ -467,7 +467,7 @@ bind mlw_admission mlw_admission_checker #(
     .shared_rest_q                 (u_slot.shared_rest_q),
     .reserved_rest                 (reserved_rest),
     .promised_cells                (promised_cells),
-    .pushout_counted               (queue_admission_free_pushout),
+    .pushout_counted               (queue_admission_pushout_counted),
     .promise_awaiting_q            (u_pushout_engine.awaiting_q),
     .promise_estimate_q            (u_pushout_engine.estimate_q),
     .promise_awaiting_multicast_q  (u_pushout_engine.awaiting_multicast_q),

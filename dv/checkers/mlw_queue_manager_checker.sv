@@ -46,7 +46,7 @@ module mlw_queue_manager_checker
     input chain_t queue_buffer_chain,
     input logic queue_admission_free_valid,
     input frame_record_t queue_admission_free_record,
-    input logic queue_admission_free_pushout,
+    input logic queue_admission_pushout_counted,
 
     // QUEUE STATE
     input count_t [NUM_QUEUES-1:0] queue_frames,
@@ -302,16 +302,16 @@ module mlw_queue_manager_checker
   task automatic check_mark(int frame);
     int unsigned sent;
     sent = frame_released[frame] - frame_pushed_out[frame];
-    assert (queue_admission_free_pushout ? frame_pushed_out[frame] != 0 : sent != 0)
+    assert (queue_admission_pushout_counted ? frame_pushed_out[frame] != 0 : sent != 0)
     else
       $error(
           "frame %0d freed with mark %b after %0d pushed-out and %0d sent copies",
           frame,
-          queue_admission_free_pushout,
+          queue_admission_pushout_counted,
           frame_pushed_out[frame],
           sent
       );
-    if (frame_record[frame].planned == copies_t'(1) && queue_admission_free_pushout) begin
+    if (frame_record[frame].planned == copies_t'(1) && queue_admission_pushout_counted) begin
       assert (promised_frames.size() != 0 && promised_frames[0] == frame)
       else $error("marked free of unicast frame %0d is not the oldest unicast pushout", frame);
       if (promised_frames.size() != 0) void'(promised_frames.pop_front());
@@ -358,7 +358,7 @@ bind mlw_queue_manager mlw_queue_manager_checker #(
     .queue_buffer_chain            (queue_buffer_chain),
     .queue_admission_free_valid    (queue_admission_free_valid),
     .queue_admission_free_record   (queue_admission_free_record),
-    .queue_admission_free_pushout  (queue_admission_free_pushout),
+    .queue_admission_pushout_counted  (queue_admission_pushout_counted),
     .queue_frames                  (queue_frames),
     .queue_length                  (queue_length),
     .queue_head                    (queue_head),

@@ -40,7 +40,7 @@ module mlw_admission_env
   logic replicator_admission_release_protected;
   logic queue_admission_free_valid;
   frame_record_t queue_admission_free_record;
-  logic queue_admission_free_pushout;
+  logic queue_admission_pushout_counted;
   logic queue_admission_pushout_ready;
   logic admission_queue_pushout_valid;
   queue_id_t admission_queue_pushout_queue;
@@ -95,7 +95,7 @@ module mlw_admission_env
       .replicator_admission_release_valid    (replicator_admission_release_valid),
       .replicator_admission_release_protected(replicator_admission_release_protected),
       .queue_admission_free_valid            (queue_admission_free_valid),
-      .queue_admission_free_pushout          (queue_admission_free_pushout),
+      .queue_admission_pushout_counted          (queue_admission_pushout_counted),
       .queue_admission_free_record           (queue_admission_free_record),
       .queue_egress_response_valid           (queue_egress_response_valid),
       .queue_egress_response_done            (queue_egress_response_done),
@@ -701,7 +701,7 @@ module mlw_admission_env
     counted_now = release_pipe.size() > 0 && release_pipe[0].due <= cycle;
     free_now = counted_now && release_pipe[0].freed;
     queue_admission_free_valid = free_now;
-    queue_admission_free_pushout = counted_now && release_pipe[0].pushout;
+    queue_admission_pushout_counted = counted_now && release_pipe[0].pushout;
     queue_admission_free_record = '0;
     if (free_now) begin
       frame_entry_t entry;

@@ -48,7 +48,7 @@ module mlw_queue_manager_bench
   logic buffer_queue_chain_pause;
   logic queue_admission_free_valid;
   frame_record_t queue_admission_free_record;
-  logic queue_admission_free_pushout;
+  logic queue_admission_pushout_counted;
   count_t [NUM_QUEUES-1:0] csr_reserve;
   count_t [NUM_QUEUES-1:0] queue_frames;
   count_t [NUM_QUEUES-1:0] queue_length;
@@ -90,7 +90,7 @@ module mlw_queue_manager_bench
       .buffer_queue_chain_pause      (buffer_queue_chain_pause),
       .queue_admission_free_valid    (queue_admission_free_valid),
       .queue_admission_free_record   (queue_admission_free_record),
-      .queue_admission_free_pushout  (queue_admission_free_pushout),
+      .queue_admission_pushout_counted  (queue_admission_pushout_counted),
       .csr_reserve                   (csr_reserve),
       .queue_frames                  (queue_frames),
       .queue_length                  (queue_length),
@@ -389,11 +389,11 @@ module mlw_queue_manager_bench
   function automatic void check_mark(int frame);
     bit unicast;
     unicast = (frames[frame].record.planned == copies_t'(1));
-    if (queue_admission_free_pushout !== frames[frame].last_by_pushout) begin
+    if (queue_admission_pushout_counted !== frames[frame].last_by_pushout) begin
       fail($sformatf(
            "free of frame %0d marked %b, its last release came from the %s",
            frame,
-           queue_admission_free_pushout,
+           queue_admission_pushout_counted,
            frames[frame].last_by_pushout ? "pushout port" : "egress"
            ));
     end
@@ -690,7 +690,7 @@ module mlw_queue_manager_bench
   // frame when that release was the last, and alone otherwise.
   function automatic void check_counted();
     int frame;
-    if (queue_admission_free_pushout !== 1'b1) return;
+    if (queue_admission_pushout_counted !== 1'b1) return;
     if (counted_order.size() == 0) begin
       fail("pushout release counted with no done pushout waiting");
       return;
