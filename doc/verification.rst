@@ -537,8 +537,10 @@ Pushout and isolation tests
 A second harness, ``mlw_pushout_harness``, drives the V16 and V8 tops (``mlw_tb_pushout_v16``,
 ``mlw_tb_pushout_v8``) for use cases 2 and 3 and for the pushout corner cases. It reuses the MACs,
 monitors, checkers, APB master, scoreboard and reference model of the main testbench. Each test
-shapes its own stream by handing frames to the ingress MACs as directed frames, a few ahead. The
-bound checkers of ``dv/checkers`` are built in.
+shapes its own stream by handing frames to the ingress MACs as directed frames, a few ahead. A
+test can also stop a port's stream after a set number of beats, by holding tvalid low towards the
+block and tready low towards the MAC until it lets go. The bound checkers of ``dv/checkers`` are
+built in.
 
 Besides the ports, the harness watches nets of the unit contract inside ``mlw_tm``: the dequeue and
 pushout requests (``egress_queue_dequeue_valid`` and ``_queue``, ``admission_queue_pushout_valid``
@@ -705,10 +707,24 @@ protected_turnover (V16, V8)     Plain sinks hold tready low while every port pr
                                  so all ports take their tlast together and choose again. One round per
                                  port. The protected frame must be the port's next frame and meet the
                                  latency bound, with E at that tlast
+first_cell_raise (V16, V8)       Pushout disabled, shared free at 64 and no other traffic. A maximum frame
+                                 for a paused port stops for 121 cycles after 8 to 248 beats, and 43 cycles
+                                 into that stop the RESERVE of an empty queue is raised by 40 to 200. Eight
+                                 rounds, four of them stopping with one cell written. FREE_CELLS must read
+                                 NUM_CELLS - 32 once the frame has ended, its DROP_COUNT must not move, and
+                                 the frame must leave whole
+last_copy_promise (V16, V8)      Every port paused. A two-copy frame of 20 to 31 cells heads queue (1, 0)
+                                 with two maximum frames behind it, and port 2 has sent the other copy.
+                                 Shared free is set to H + 1 and a shorter frame arrives for port 3. Six
+                                 rounds, the first with a 28-cell head and a 20-cell arrival. Each must
+                                 make exactly one pushout, of the head, and leave shared free at H + 1 less
+                                 the arrival plus the head
 ================================ ===========================================================================
 
 ``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
-queue.
+queue. first_cell_raise and last_copy_promise run with ``+verilator+error+limit+100``, so that a
+failed bound-checker assertion is printed and the test still reaches its own check. The test
+runner fails a run that prints an error line in any case.
 
 Results
 ~~~~~~~
@@ -742,6 +758,8 @@ reserve_cut_repeat probe in flight, after      sent, sent             refused, s
 reserve_cut_stale probe after the cut          refused (known)        not run
 protected_turnover protected first beat        mean 16.0, most 22     mean 11.0, most 14
 protected_turnover any port's first beat       most 37                most 21
+first_cell_raise rounds with the frame cut     4 of 8 (known)         4 of 8 (known)
+last_copy_promise rounds with two pushouts     6 of 6 (known)         6 of 6 (known)
 ============================================== ====================== ======================
 
 The protected_turnover rows count cycles from the tlast that every port takes in the same cycle to
@@ -749,6 +767,13 @@ the next first beat, and the bound is 64.
 
 Open findings:
 
+* first_cell_raise fails on V16 and V8 (listed in ``dv/known_failures.txt``). The four rounds that
+  stop the frame with its first cell written (after 8 or 12 beats, raises of 40, 64, 100 and 200)
+  end with FREE_CELLS at 4,096 and DROP_COUNT up by one, and the block's ``a_tail_drop_no_cut``
+  assertion fires. The rounds that stop after 2, 8, 16 and 31 cells keep the frame whole.
+* last_copy_promise fails on V16 and V8 (listed). In all six rounds the block pushes out the head
+  and then one of the maximum frames behind it, so PUSHOUT_COUNT rises by two and shared free ends
+  32 cells above the expected value. In the first round it reads 73 where 41 is expected.
 * reserve_cut_stale fails on V16 (listed in ``dv/known_failures.txt``). After the cut of
   RESERVE[113] the block refuses the probe (frame 14:0) once the twelve exempt frames have ended,
   while the two other frames from the cut still arrive. The model admits it for certain, because

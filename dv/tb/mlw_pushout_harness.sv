@@ -77,6 +77,9 @@ module mlw_pushout_harness
   mlw_random rng;
   int seed;
   string test;
+  logic [NUM_PORTS-1:0] source_tvalid;
+  logic [NUM_PORTS-1:0] source_tready;
+  logic [NUM_PORTS-1:0] ingress_hold;
 
   // CLOCK, PORTS AND APB
   mlw_tb_ports #(
@@ -95,8 +98,8 @@ module mlw_pushout_harness
     .ingress_peak(ingress_peak),
     .egress_peak(egress_peak),
     .stall_peak(stall_peak),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
+    .s_axis_tvalid(source_tvalid),
+    .s_axis_tready(source_tready),
     .s_axis_tdata(s_axis_tdata),
     .s_axis_tkeep(s_axis_tkeep),
     .s_axis_tlast(s_axis_tlast),
@@ -115,6 +118,46 @@ module mlw_pushout_harness
     .pready(pready),
     .pslverr(pslverr)
   );
+
+  // INGRESS HOLD
+  // A held port shows tvalid low to the block and tready low to its MAC. The hold starts in the
+  // cycle after the armed number of beats has moved, so tvalid never falls under a waiting beat.
+  int hold_after[NUM_PORTS];
+  int hold_taken[NUM_PORTS];
+  bit hold_release[NUM_PORTS];
+
+  assign s_axis_tvalid = source_tvalid & ~ingress_hold;
+  assign source_tready = s_axis_tready & ~ingress_hold;
+
+  initial begin
+    ingress_hold = '0;
+    foreach (hold_after[p]) begin
+      hold_after[p] = 0;
+      hold_taken[p] = 0;
+      hold_release[p] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (hold_release[p]) begin
+        ingress_hold[p] <= 1'b0;
+        hold_release[p] = 1'b0;
+      end
+      if (hold_after[p] > 0 && source_tvalid[p] && source_tready[p]) begin
+        hold_taken[p]++;
+        if (hold_taken[p] == hold_after[p]) begin
+          ingress_hold[p] <= 1'b1;
+          hold_after[p] = 0;
+        end
+      end
+    end
+  end
+
+  task automatic arm_hold(int port, int beats);
+    hold_taken[port] = 0;
+    hold_after[port] = beats;
+  endtask
 
   // PAUSE AND WATCHDOG
   assign egress_pause = pause_directed;
@@ -1937,6 +1980,263 @@ module mlw_pushout_harness
     end
   endfunction
 
+  // No egress port busy for long enough that a dequeued frame would have started
+  task automatic wait_egress_quiet();
+    int quiet = 0;
+    int waited = 0;
+    while (quiet < 100) begin
+      bit busy;
+      @(posedge clk);
+      busy = |m_axis_tvalid;
+      foreach (scoreboard.sending[p]) if (scoreboard.sending[p]) busy = 1'b1;
+      quiet = busy ? 0 : quiet + 1;
+      if (++waited > 20_000) fail("testbench: the egress ports did not go quiet");
+    end
+  endtask
+
+  // TAIL DROP, RESERVE RAISE OVER A FRAME WITH ONE CELL WRITTEN
+  localparam int HOLD_ROUNDS = 8;
+  localparam int HOLD_WRITE_DELAY = 43;  // from the start of the hold to the RESERVE write
+  localparam int HOLD_CYCLES = 121;
+
+  task automatic test_first_cell_raise();
+    int source = 1;
+    int dest = NUM_PORTS - 1;
+    int frame_queue = queue_of(dest, 0);
+    int idle = queue_of(NUM_PORTS - 2, 1);
+    int raised_queue = queue_of(0, 2);
+    int hold_beats[HOLD_ROUNDS] = '{8, 8, 12, 8, 16, 64, 128, 248};
+    int raises[HOLD_ROUNDS] = '{40, 100, 64, 200, 40, 100, 200, 200};
+    int cut_rounds = 0;
+    string first_cut;
+    mlw_frame frames[$];
+    start_paused_tail_drop(400_000);
+    traffic.paced = 1'b0;
+
+    // The egress port is released only after FREE_CELLS has been read with the frame stored
+    pause_directed <= NUM_PORTS'(1) << dest;
+
+    for (int round = 0; round < HOLD_ROUNDS; round++) begin
+      mlw_frame f;
+      int drops_before;
+      int drops_after;
+      int free_in_hold;
+      int shared_after_raise;
+      int free_stored;
+      int waited;
+      longint hold_start;
+      longint write_cycle;
+      bit cut;
+      string note;
+
+      // Shared free covers one maximum frame twice, so the first cell is admitted
+      set_shared_free(idle, 2 * MAX_FRAME_CELLS);
+      read_register(REG_DROP_COUNT + 4 * frame_queue, drops_before);
+
+      // A maximum frame stops after the round's beats, and a raise lands in the hold
+      arm_hold(source, hold_beats[round]);
+      f = traffic.make_frame(source, FRAME_MAX_BYTES, 0, 1 << dest);
+      traffic.add_directed(f);
+      frames.push_back(f);
+      waited = 0;
+      while (!ingress_hold[source]) begin
+        @(posedge clk);
+        if (++waited > 2000) fail("testbench: the ingress hold did not start");
+      end
+      hold_start = cycle;
+      repeat (HOLD_WRITE_DELAY - 6) @(posedge clk);
+      read_register(REG_FREE_CELLS, free_in_hold);
+      while (cycle < hold_start + HOLD_WRITE_DELAY) @(posedge clk);
+      config_write(REG_RESERVE + 4 * raised_queue, raises[round]);
+      write_cycle = cycle;
+      repeat (4) @(posedge clk);
+      read_shared_free(shared_after_raise);
+      while (cycle < hold_start + HOLD_CYCLES) @(posedge clk);
+      hold_release[source] = 1'b1;
+
+      // Every later cell finds free above held less the raise, so all 32 cells are written
+      wait_ingress_idle();
+      repeat (50) @(posedge clk);
+      read_register(REG_FREE_CELLS, free_stored);
+      read_register(REG_DROP_COUNT + 4 * frame_queue, drops_after);
+      cut = free_stored != NUM_CELLS - MAX_FRAME_CELLS || drops_after != drops_before;
+      note = cut ? ", frame cut" : "";
+      $display(
+          "round %0d: hold after %0d beats from cycle %0d, FREE_CELLS %0d in the hold, RESERVE[%0d] raised by %0d in cycle %0d, shared free %0d after it, FREE_CELLS %0d at the end, DROP_COUNT[%0d] +%0d%s",
+          round, hold_beats[round], hold_start, free_in_hold, raised_queue, raises[round],
+          write_cycle, shared_after_raise, free_stored, frame_queue, drops_after - drops_before,
+          note);
+      if (cut && cut_rounds++ == 0) begin
+        first_cut = $sformatf(
+            "round %0d, %s held after %0d beats from cycle %0d with RESERVE[%0d] raised from 0 to %0d in cycle %0d: expected all %0d cells written (FREE_CELLS %0d) and DROP_COUNT[%0d] unchanged, seen FREE_CELLS %0d and DROP_COUNT +%0d",
+            round, frame_name(f), hold_beats[round], hold_start, raised_queue, raises[round],
+            write_cycle, MAX_FRAME_CELLS, NUM_CELLS - MAX_FRAME_CELLS, frame_queue, free_stored,
+            drops_after - drops_before);
+      end
+
+      // Send the frame and take the raise back
+      pause_directed[dest] <= 1'b0;
+      wait_queue_frames(frame_queue, 0, 2000, "the frame leaving its queue");
+      wait_egress_quiet();
+      pause_directed[dest] <= 1'b1;
+      config_write(REG_RESERVE + 4 * raised_queue, 0);
+      repeat (4) @(posedge clk);
+    end
+
+    config_write(REG_RESERVE + 4 * idle, 0);
+    drain();
+    check_statistics();
+    figure("rounds with the frame cut after the RESERVE raise", $sformatf(
+           "%0d of %0d", cut_rounds, HOLD_ROUNDS));
+    if (cut_rounds != 0) begin
+      fail($sformatf("%0d of %0d rounds cut a frame admitted in tail-drop mode, first %s",
+                     cut_rounds, HOLD_ROUNDS, first_cut));
+    end
+    foreach (frames[i]) begin
+      if (frames[i].delivered != (1 << dest)) begin
+        fail($sformatf("%s did not leave port %0d", frame_name(frames[i]), dest));
+      end
+    end
+    check_model();
+    pass();
+  endtask
+
+  // PUSHOUT OF THE LAST COPY OF A MULTICAST FRAME
+  localparam int LAST_COPY_ROUNDS = 6;
+
+  task automatic test_last_copy_promise();
+    int source = 2;
+    int arrival_source = 4;
+    int arrival_port = 3;
+    int victim = queue_of(1, 0);
+    int copy_queue = queue_of(2, 0);
+    int idle = queue_of(NUM_PORTS - 1, 0);
+    int head_cells[LAST_COPY_ROUNDS];
+    int arrival_cells[LAST_COPY_ROUNDS];
+    int wrong_rounds = 0;
+    string first_wrong;
+    mlw_frame heads[$];
+    mlw_frame behind[$];
+    mlw_frame arrivals[$];
+    watchdog_limit = 400_000;
+    set_sinks(SINK_MAC);
+    pause_directed <= '1;
+    traffic.paced = 1'b0;
+    traffic_enable <= 1'b1;
+
+    // The filed case first, then heads of 20 to 31 cells and arrivals shorter than the head
+    head_cells[0] = 28;
+    arrival_cells[0] = 20;
+    for (int round = 1; round < LAST_COPY_ROUNDS; round++) begin
+      head_cells[round] = rng.range(20, MAX_FRAME_CELLS - 1);
+      arrival_cells[round] = rng.range(2, head_cells[round] - 1);
+    end
+
+    for (int round = 0; round < LAST_COPY_ROUNDS; round++) begin
+      mlw_frame head;
+      int value;
+      int pushouts_before;
+      int pushouts_after;
+      int shared_after;
+      int expected_shared;
+      int waited;
+
+      // A two-copy head and two maximum frames behind it, all from one source
+      head = traffic.make_frame(source, 64 * head_cells[round], 0, (1 << 1) | (1 << 2));
+      traffic.add_directed(head);
+      heads.push_back(head);
+      for (int i = 0; i < 2; i++) begin
+        behind.push_back(traffic.make_frame(source, FRAME_MAX_BYTES, 0, 1 << 1));
+        traffic.add_directed(behind[$]);
+      end
+      wait_ingress_idle();
+      wait_queue_frames(victim, 3, 2000, "three frames in the victim queue");
+
+      // Port 2 sends its copy, so the victim's head is the frame's last copy
+      pause_directed[2] <= 1'b0;
+      waited = 0;
+      while (!head.delivered[2]) begin
+        @(posedge clk);
+        if (++waited > 4000) fail("testbench: port 2 did not send its copy");
+      end
+      repeat (2 * NUM_QUEUES) @(posedge clk);
+      pause_directed[2] <= 1'b1;
+      read_register(REG_MAX_QUEUE, value);
+      if (queue_length[victim] != head_cells[round] + 2 * MAX_FRAME_CELLS ||
+          queue_frames[copy_queue] != 0 || (value & 'h7F) != victim) begin
+        fail($sformatf(
+             "testbench: round %0d, victim holds %0d cells, port 2 queue %0d frames, MAX_QUEUE %08h",
+             round, queue_length[victim], queue_frames[copy_queue], value));
+      end
+
+      // Shared free at H + 1, then an arrival that needs one pushout
+      read_register(REG_PUSHOUT_COUNT + 4 * victim, pushouts_before);
+      set_shared_free(idle, HEADROOM + 1);
+      arrivals.push_back(traffic.make_frame(arrival_source, 64 * arrival_cells[round], 0,
+                                            1 << arrival_port));
+      traffic.add_directed(arrivals[$]);
+      wait_ingress_idle();
+      repeat (200) @(posedge clk);
+      read_register(REG_PUSHOUT_COUNT + 4 * victim, pushouts_after);
+      read_shared_free(shared_after);
+
+      // Only the head goes, and its cells leave shared free above H
+      expected_shared = HEADROOM + 1 - arrival_cells[round] + head_cells[round];
+      $display(
+          "round %0d: head %0d cells, arrival %0d cells, PUSHOUT_COUNT[%0d] +%0d, %0d cells left in the victim queue, shared free %0d (expected %0d)",
+          round, head_cells[round], arrival_cells[round], victim, pushouts_after - pushouts_before,
+          queue_length[victim], shared_after, expected_shared);
+      if (pushouts_after - pushouts_before != 1 || queue_frames[victim] != 2 ||
+          queue_length[victim] != 2 * MAX_FRAME_CELLS || shared_after != expected_shared) begin
+        if (wrong_rounds == 0) begin
+          first_wrong = $sformatf(
+              "round %0d, last copy of the %0d-cell %s at the head of queue %0d with two %0d-cell frames behind it, shared free %0d, then %s: expected PUSHOUT_COUNT[%0d] +1 leaving %0d cells in the queue and shared free %0d, seen +%0d leaving %0d cells and shared free %0d",
+              round, head_cells[round], frame_name(head), victim, MAX_FRAME_CELLS, HEADROOM + 1,
+              frame_name(arrivals[$]), victim, 2 * MAX_FRAME_CELLS, expected_shared,
+              pushouts_after - pushouts_before, queue_length[victim], shared_after);
+        end
+        wrong_rounds++;
+      end
+
+      // Empty the queues for the next round
+      config_write(REG_RESERVE + 4 * idle, 0);
+      pause_directed[1] <= 1'b0;
+      pause_directed[arrival_port] <= 1'b0;
+      wait_queue_frames(victim, 0, 8000, "an empty victim queue");
+      wait_queue_frames(queue_of(arrival_port, 0), 0, 8000, "an empty arrival queue");
+      wait_egress_quiet();
+      pause_directed <= '1;
+    end
+
+    drain();
+    check_statistics();
+    figure("rounds with other than one pushout of the last copy", $sformatf(
+           "%0d of %0d", wrong_rounds, LAST_COPY_ROUNDS));
+    if (wrong_rounds != 0) begin
+      fail($sformatf("%0d of %0d rounds wrong, first %s", wrong_rounds, LAST_COPY_ROUNDS,
+                     first_wrong));
+    end
+
+    // The pushout took the head and nothing else
+    foreach (heads[i]) begin
+      if (heads[i].delivered != (1 << 2)) begin
+        fail($sformatf("%s: copies sent to ports %0h, expected port 2 only", frame_name(heads[i]),
+                       heads[i].delivered));
+      end
+    end
+    foreach (behind[i]) begin
+      if (behind[i].delivered != (1 << 1)) begin
+        fail($sformatf("%s behind the pushed-out head was not sent", frame_name(behind[i])));
+      end
+    end
+    foreach (arrivals[i]) begin
+      if (arrivals[i].delivered != (1 << arrival_port))
+        fail($sformatf("%s was not sent", frame_name(arrivals[i])));
+    end
+    check_model();
+    pass();
+  endtask
+
   // EVERY PORT TURNS OVER IN ONE CYCLE
   localparam int TURNOVER_LIMIT = 2000;
 
@@ -2157,6 +2457,8 @@ module mlw_pushout_harness
       "reserve_cut_repeat": test_reserve_cut_repeat();
       "reserve_cut_stale": test_reserve_cut_stale();
       "protected_turnover": test_protected_turnover();
+      "first_cell_raise": test_first_cell_raise();
+      "last_copy_promise": test_last_copy_promise();
       default: fail($sformatf("no test named %s", test));
     endcase
   end
