@@ -2029,7 +2029,7 @@ module mlw_pushout_harness
       bit cut;
       string note;
 
-      // Shared free covers one maximum frame twice, so the first cell is admitted
+      // Shared free of two maximum frames
       set_shared_free(idle, 2 * MAX_FRAME_CELLS);
       read_register(REG_DROP_COUNT + 4 * frame_queue, drops_before);
 
@@ -2054,7 +2054,7 @@ module mlw_pushout_harness
       while (cycle < hold_start + HOLD_CYCLES) @(posedge clk);
       hold_release[source] = 1'b1;
 
-      // Every later cell finds free above held less the raise, so all 32 cells are written
+      // Every later cell finds free above held less the raise
       wait_ingress_idle();
       repeat (50) @(posedge clk);
       read_register(REG_FREE_CELLS, free_stored);
@@ -2124,7 +2124,7 @@ module mlw_pushout_harness
     traffic.paced = 1'b0;
     traffic_enable <= 1'b1;
 
-    // The filed case first, then heads of 20 to 31 cells and arrivals shorter than the head
+    // A 28-cell head with a 20-cell arrival, then heads of 20 to 31 cells with shorter arrivals
     head_cells[0] = 28;
     arrival_cells[0] = 20;
     for (int round = 1; round < LAST_COPY_ROUNDS; round++) begin
@@ -2152,7 +2152,7 @@ module mlw_pushout_harness
       wait_ingress_idle();
       wait_queue_frames(victim, 3, 2000, "three frames in the victim queue");
 
-      // Port 2 sends its copy, so the victim's head is the frame's last copy
+      // Port 2 sends its copy and leaves the last one at the victim's head
       pause_directed[2] <= 1'b0;
       waited = 0;
       while (!head.delivered[2]) begin
