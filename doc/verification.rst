@@ -587,22 +587,21 @@ request. So for 2 cycles after a RESERVE write the larger of held before and aft
 used. The free-cell margin stays, because the model frees a copy that leaves at its port events and
 the specification gives no time from those events to the free (88 cells in V16, 64 in V8).
 
-A multicast copy promises no cells, so when a pushout takes the last copy of a multicast frame the
-trigger counts that frame's cells only once they are free. The model frees them at the logged
-pushout, and for the next 8 cycles it leaves them out of the shared free that it checks. The
-specification counts such a frame's cells as promised in the cycle of a later request on one of its
-copies and the three cycles after it, and ties the time to the free to the latency of this design,
-so the model keeps its own 8 cycles. In ``v8_hot_spot_multicast`` the block pushed out four copies
-of queue 24 on requests in cycles 102,300 to 102,303, and the first three were the last copies of
-multicast frames of 2, 12 and 13 cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302
-(an egress release of 11 cells) and 590 in cycle 102,306, with HELD_CELLS at 512. The model had
-freed all 27 multicast cells by the fourth pushout and saw a shared free of 70 cells. Without them
-it sees 43, within the bound, and the test passes. The request in cycle 102,303 came while
-FREE_CELLS less HELD_CELLS read 43 in the cycle before. The specification now has the trigger decide
-on the shared free of the cycle before the request, so that request needs the entry trigger, and
-these runs do not log the entry pool. The reads come from ``+STATUS_TRACE_FROM=<cycle>``, which
-polls FREE_CELLS from that cycle in tests that make no APB access under traffic, and the requests
-and responses from ``+PUSHOUT_TRACE``.
+The last remaining copy of a frame stored for several copies promises its cells, as a unicast copy
+does, so the model frees them at the logged pushout in the same way. The exception is a frame whose
+other copy the model still counts as being sent. The block may release that copy only after the
+request, and the pushed copy then promised nothing, so for the next 8 cycles the model leaves the
+frame's cells out of the shared free that it checks. The specification gives no time from the
+release to the free, and 8 cycles is the model's own figure.
+
+In ``v8_hot_spot_multicast`` the block pushed out four copies of queue 24 on requests in cycles
+102,300 to 102,303, and the first three were the last copies of multicast frames of 2, 12 and 13
+cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302 (an egress release of 11 cells)
+and 590 in cycle 102,306, with HELD_CELLS at 512. The model counts the 27 cells of those three
+frames as promised, so it sees the fourth pushout made at a shared free of at least 70, above H by
+more than the 32-cell margin, and the test fails on this RTL (see the open findings). The reads
+come from ``+STATUS_TRACE_FROM=<cycle>``, which polls FREE_CELLS from that cycle in tests that make
+no APB access under traffic, and the requests and responses from ``+PUSHOUT_TRACE``.
 
 Every test also prints how many admission decisions the model checked exactly, for first cells and
 for later cells apart. The others fell within the margins and were followed.
@@ -774,6 +773,8 @@ Open findings:
 * last_copy_promise fails on V16 and V8 (listed). In all six rounds the block pushes out the head
   and then one of the maximum frames behind it, so PUSHOUT_COUNT rises by two and shared free ends
   32 cells above the expected value. In the first round it reads 73 where 41 is expected.
+* v8_hot_spot_multicast fails for the same reason (listed). It passed while the model let a
+  pushout of a last copy promise nothing, and it fails on the fourth pushout described above.
 * reserve_cut_stale fails on V16 (listed in ``dv/known_failures.txt``). After the cut of
   RESERVE[113] the block refuses the probe (frame 14:0) once the twelve exempt frames have ended,
   while the two other frames from the cut still arrive. The model admits it for certain, because

@@ -119,7 +119,7 @@ package mlw_ref_model_pkg;
     int worst_pushout_shared_free;
     longint held_write_cycle;
     int held_before_write;  // largest held before the RESERVE writes that the trigger may not see
-    longint unpromised_cycle[$];  // logged pushouts of a multicast frame's last copy
+    longint unpromised_cycle[$];  // logged pushouts that freed a frame without a promise
     int unpromised_cells[$];
 
     // Egress ports between frames, and the order in which each port starts its copies
@@ -1109,7 +1109,7 @@ package mlw_ref_model_pkg;
       end
     endfunction
 
-    // Cells freed by the recent pushouts that promised none
+    // Cells freed by recent pushouts that may have promised none
     function int unpromised_recent();
       int sum = 0;
       while (unpromised_cycle.size() != 0 &&
@@ -1121,12 +1121,15 @@ package mlw_ref_model_pkg;
       return sum;
     endfunction
 
-    // A pushout frees a multicast frame whose last copy it takes, but promises none of its cells
+    // The last remaining copy of a frame promises its cells, as a unicast copy does. When another
+    // copy was still being sent, the block may have released that copy after the request, so the
+    // pushed copy was not the last one there and promised nothing.
     function void push_copy_out(mlw_model_frame f, int port);
       int freed = f.cells_freed;
+      bit sending_other = f.copy_read.size() != 0;
       void'(unlink(f, port));
       release_cells(f);
-      if ($countones(f.copy_mask) > 1 && f.cells_freed > freed) begin
+      if (sending_other && f.cells_freed > freed) begin
         unpromised_cycle.push_back(now);
         unpromised_cells.push_back(f.cells_freed - freed);
       end
@@ -1137,9 +1140,8 @@ package mlw_ref_model_pkg;
     // needs shared free plus the promised cells at most H, or the same for entries at H_e. The
     // model frees a pushed copy's cells at once, which stands for the promise, so its shared free
     // less the cells of frames dropped at open decisions may exceed H by the free-cell margin only.
-    // The trigger may still see held from before a RESERVE write of the last few cycles. A
-    // multicast copy promises no cells, so the trigger may not yet count a frame that the last
-    // few pushouts freed.
+    // The trigger may still see held from before a RESERVE write of the last few cycles, and may
+    // not yet count a frame freed by a recent pushout that promised none.
     function void pushout_event(mlw_model_event event_in);
       int q = event_in.queue;
       int port = q / num_classes;
