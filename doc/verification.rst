@@ -537,8 +537,10 @@ Pushout and isolation tests
 A second harness, ``mlw_pushout_harness``, drives the V16 and V8 tops (``mlw_tb_pushout_v16``,
 ``mlw_tb_pushout_v8``) for use cases 2 and 3 and for the pushout corner cases. It reuses the MACs,
 monitors, checkers, APB master, scoreboard and reference model of the main testbench. Each test
-shapes its own stream by handing frames to the ingress MACs as directed frames, a few ahead. The
-bound checkers of ``dv/checkers`` are built in.
+shapes its own stream by handing frames to the ingress MACs as directed frames, a few ahead. A
+test can also stop a port's stream after a set number of beats, by holding tvalid low towards the
+block and tready low towards the MAC until it lets go. The bound checkers of ``dv/checkers`` are
+built in.
 
 Besides the ports, the harness watches nets of the unit contract inside ``mlw_tm``: the dequeue and
 pushout requests (``egress_queue_dequeue_valid`` and ``_queue``, ``admission_queue_pushout_valid``
@@ -585,22 +587,21 @@ request. So for 2 cycles after a RESERVE write the larger of held before and aft
 used. The free-cell margin stays, because the model frees a copy that leaves at its port events and
 the specification gives no time from those events to the free (88 cells in V16, 64 in V8).
 
-A multicast copy promises no cells, so when a pushout takes the last copy of a multicast frame the
-trigger counts that frame's cells only once they are free. The model frees them at the logged
-pushout, and for the next 8 cycles it leaves them out of the shared free that it checks. The
-specification counts such a frame's cells as promised in the cycle of a later request on one of its
-copies and the three cycles after it, and ties the time to the free to the latency of this design,
-so the model keeps its own 8 cycles. In ``v8_hot_spot_multicast`` the block pushed out four copies
-of queue 24 on requests in cycles 102,300 to 102,303, and the first three were the last copies of
-multicast frames of 2, 12 and 13 cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302
-(an egress release of 11 cells) and 590 in cycle 102,306, with HELD_CELLS at 512. The model had
-freed all 27 multicast cells by the fourth pushout and saw a shared free of 70 cells. Without them
-it sees 43, within the bound, and the test passes. The request in cycle 102,303 came while
-FREE_CELLS less HELD_CELLS read 43 in the cycle before. The specification now has the trigger decide
-on the shared free of the cycle before the request, so that request needs the entry trigger, and
-these runs do not log the entry pool. The reads come from ``+STATUS_TRACE_FROM=<cycle>``, which
-polls FREE_CELLS from that cycle in tests that make no APB access under traffic, and the requests
-and responses from ``+PUSHOUT_TRACE``.
+The last remaining copy of a frame stored for several copies promises its cells, as a unicast copy
+does, so the model frees them at the logged pushout in the same way. The exception is a frame whose
+other copy the model still counts as being sent. The block may release that copy only after the
+request, and the pushed copy then promised nothing, so for the next 8 cycles the model leaves the
+frame's cells out of the shared free that it checks. The specification gives no time from the
+release to the free, and 8 cycles is the model's own figure.
+
+In ``v8_hot_spot_multicast`` the block pushed out four copies of queue 24 on requests in cycles
+102,300 to 102,303, and the first three were the last copies of multicast frames of 2, 12 and 13
+cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302 (an egress release of 11 cells)
+and 590 in cycle 102,306, with HELD_CELLS at 512. The model counts the 27 cells of those three
+frames as promised, so it sees the fourth pushout made at a shared free of at least 70, above H by
+more than the 32-cell margin, and the test fails on this RTL (see the open findings). The reads
+come from ``+STATUS_TRACE_FROM=<cycle>``, which polls FREE_CELLS from that cycle in tests that make
+no APB access under traffic, and the requests and responses from ``+PUSHOUT_TRACE``.
 
 Every test also prints how many admission decisions the model checked exactly, for first cells and
 for later cells apart. The others fell within the margins and were followed.
@@ -705,10 +706,24 @@ protected_turnover (V16, V8)     Plain sinks hold tready low while every port pr
                                  so all ports take their tlast together and choose again. One round per
                                  port. The protected frame must be the port's next frame and meet the
                                  latency bound, with E at that tlast
+first_cell_raise (V16, V8)       Pushout disabled, shared free at 64 and no other traffic. A maximum frame
+                                 for a paused port stops for 121 cycles after 8 to 248 beats, and 43 cycles
+                                 into that stop the RESERVE of an empty queue is raised by 40 to 200. Eight
+                                 rounds, four of them stopping with one cell written. FREE_CELLS must read
+                                 NUM_CELLS - 32 once the frame has ended, its DROP_COUNT must not move, and
+                                 the frame must leave whole
+last_copy_promise (V16, V8)      Every port paused. A two-copy frame of 20 to 31 cells heads queue (1, 0)
+                                 with two maximum frames behind it, and port 2 has sent the other copy.
+                                 Shared free is set to H + 1 and a shorter frame arrives for port 3. Six
+                                 rounds, the first with a 28-cell head and a 20-cell arrival. Each must
+                                 make exactly one pushout, of the head, and leave shared free at H + 1 less
+                                 the arrival plus the head
 ================================ ===========================================================================
 
 ``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
-queue.
+queue. first_cell_raise and last_copy_promise run with ``+verilator+error+limit+100``, so that a
+failed bound-checker assertion is printed and the test still reaches its own check. The test
+runner fails a run that prints an error line in any case.
 
 Results
 ~~~~~~~
@@ -742,6 +757,8 @@ reserve_cut_repeat probe in flight, after      sent, sent             refused, s
 reserve_cut_stale probe after the cut          refused (known)        not run
 protected_turnover protected first beat        mean 16.0, most 22     mean 11.0, most 14
 protected_turnover any port's first beat       most 37                most 21
+first_cell_raise rounds with the frame cut     4 of 8 (known)         4 of 8 (known)
+last_copy_promise rounds with two pushouts     6 of 6 (known)         6 of 6 (known)
 ============================================== ====================== ======================
 
 The protected_turnover rows count cycles from the tlast that every port takes in the same cycle to
@@ -749,6 +766,15 @@ the next first beat, and the bound is 64.
 
 Open findings:
 
+* first_cell_raise fails on V16 and V8 (listed in ``dv/known_failures.txt``). The four rounds that
+  stop the frame with its first cell written (after 8 or 12 beats, raises of 40, 64, 100 and 200)
+  end with FREE_CELLS at 4,096 and DROP_COUNT up by one, and the block's ``a_tail_drop_no_cut``
+  assertion fires. The rounds that stop after 2, 8, 16 and 31 cells keep the frame whole.
+* last_copy_promise fails on V16 and V8 (listed). In all six rounds the block pushes out the head
+  and then one of the maximum frames behind it, so PUSHOUT_COUNT rises by two and shared free ends
+  32 cells above the expected value. In the first round it reads 73 where 41 is expected.
+* v8_hot_spot_multicast fails for the same reason (listed). It passed while the model let a
+  pushout of a last copy promise nothing, and it fails on the fourth pushout described above.
 * reserve_cut_stale fails on V16 (listed in ``dv/known_failures.txt``). After the cut of
   RESERVE[113] the block refuses the probe (frame 14:0) once the twelve exempt frames have ended,
   while the two other frames from the cut still arrive. The model admits it for certain, because
