@@ -456,7 +456,7 @@ module mlw_admission_env
         reserve_write_percent = 3;
       end
       default: begin
-        if (!configure_shortfall_test()) begin
+        if (!configure_shortfall_test() && !configure_cut_free_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -734,6 +734,7 @@ module mlw_admission_env
       if (reserve_cut_only && write_value < reserve[write_queue]) last_cut_queue = write_queue;
     end
     drive_shortfall_test();
+    drive_cut_free_test();
     csr_admission_reserve_valid = write_queue >= 0;
     csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
     csr_admission_reserve_value = count_t'((write_queue >= 0) ? write_value : 0);
@@ -1094,7 +1095,10 @@ module mlw_admission_env
       "slot_reset": begin
         if (mid_frame_resets < 4) missing = "reset with cells in both slot stages";
       end
-      default: missing = finish_shortfall_test(kind);
+      default: begin
+        missing = finish_shortfall_test(kind);
+        if (missing == "") missing = finish_cut_free_test(kind);
+      end
     endcase
     if (missing != "") fail({"not reached: ", missing});
     $display("RESULT %s PASS", test_name);
@@ -1189,6 +1193,63 @@ module mlw_admission_env
       end
       default: ;
     endcase
+    return "";
+  endfunction
+
+  // SHORTFALL LOWERED BY A FREE RECORD
+  // Every drain takes a queue that has a shortfall where one holds frames, so free records lower
+  // shortfalls in cycles where exempt frames of other queues write cells and add to their own owed
+  // rest. The drain rate stays that of the cut test, which keeps the buffer near full. The run is
+  // long because a first cell seldom meets a freshly lowered shortfall at the refusal threshold.
+  bit drain_short_queues = 0;
+  int short_queue_frees = 0;
+
+  function automatic bit configure_cut_free_test();
+    drain_short_queues = 0;
+    short_queue_frees = 0;
+    if (test_name.substr(0, test_name.len() - BUILD.len() - 2) != "reserve_cut_free") return 0;
+    pushout_enable_start = 0;
+    reserve_write_percent = 4;
+    reserve_cut_only = 1;
+    reserve_start = 64;
+    reserve_min = 0;
+    reserve_max = 64;
+    load_percent = 80;
+    protected_percent = 60;
+    multicast_percent = 0;
+    error_percent = 0;
+    frame_cells_min = frame_cells_max;
+    drain_percent = 2;
+    drain_short_queues = 1;
+    test_cycles = 200000;
+    preload_cells = NUM_CELLS - NUM_PORTS * reserve_start - NUM_CELLS / 32;
+    return 1;
+  endfunction
+
+  function automatic void drive_cut_free_test();
+    int start;
+    if (free_now && frame_table[free_id_now].charge_cells > 0 &&
+        model.shortfall[frame_table[free_id_now].charge_target] > 0) begin
+      short_queue_frees++;
+    end
+    if (!drain_short_queues || dequeue_queue < 0) return;
+    start = $urandom_range(NUM_QUEUES - 1, 0);
+    for (int offset = 0; offset < NUM_QUEUES; offset++) begin
+      int queue = (start + offset) % NUM_QUEUES;
+      if (model.shortfall[queue] > 0 && queue_list[queue].size() > 0 && !head_stall[queue]) begin
+        dequeue_queue = queue;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic string finish_cut_free_test(string kind);
+    if (kind != "reserve_cut_free") return "";
+    $display("  charged frees of a queue with a shortfall %0d", short_queue_frees);
+    if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+    if (model.count_shortfall_writes == 0) return "reserve cut below an owed rest";
+    if (short_queue_frees == 0) return "charged free of a queue with a shortfall";
+    if (model.count_shortfall_lowered == 0) return "shortfall lowered between writes";
     return "";
   endfunction
 
