@@ -470,7 +470,8 @@ module mlw_admission_env
         reserve_write_percent = 3;
       end
       default: begin
-        if (!configure_shortfall_test() && !configure_held_frame_test()) begin
+        if (!configure_shortfall_test() && !configure_held_frame_test() &&
+            !configure_cut_free_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -767,6 +768,7 @@ module mlw_admission_env
     end
     drive_shortfall_test();
     drive_held_frame_test();
+    drive_cut_free_test();
     csr_admission_reserve_valid = write_queue >= 0;
     csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
     csr_admission_reserve_value = count_t'((write_queue >= 0) ? write_value : 0);
@@ -1141,6 +1143,7 @@ module mlw_admission_env
       default: begin
         missing = finish_shortfall_test(kind);
         if (missing == "") missing = finish_held_frame_test(kind);
+        if (missing == "") missing = finish_cut_free_test(kind);
       end
     endcase
     if (missing != "") fail({"not reached: ", missing});
@@ -1402,6 +1405,63 @@ module mlw_admission_env
     if (held_first_writes == 0) return "raise while only the first cell is written";
     if (held_end_writes == 0) return "raise right after the last cell";
     if (model.count_raise_used == 0) return "cell written from a raise";
+    return "";
+  endfunction
+
+  // SHORTFALL LOWERED BY A FREE RECORD
+  // Every drain takes a queue that has a shortfall where one holds frames, so free records lower
+  // shortfalls in cycles where exempt frames of other queues write cells and add to their own owed
+  // rest. The drain rate stays that of the cut test, which keeps the buffer near full. The run is
+  // long because a first cell seldom meets a freshly lowered shortfall at the refusal threshold.
+  bit drain_short_queues = 0;
+  int short_queue_frees = 0;
+
+  function automatic bit configure_cut_free_test();
+    drain_short_queues = 0;
+    short_queue_frees = 0;
+    if (test_name.substr(0, test_name.len() - BUILD.len() - 2) != "reserve_cut_free") return 0;
+    pushout_enable_start = 0;
+    reserve_write_percent = 4;
+    reserve_cut_only = 1;
+    reserve_start = 64;
+    reserve_min = 0;
+    reserve_max = 64;
+    load_percent = 80;
+    protected_percent = 60;
+    multicast_percent = 0;
+    error_percent = 0;
+    frame_cells_min = frame_cells_max;
+    drain_percent = 2;
+    drain_short_queues = 1;
+    test_cycles = 200000;
+    preload_cells = NUM_CELLS - NUM_PORTS * reserve_start - NUM_CELLS / 32;
+    return 1;
+  endfunction
+
+  function automatic void drive_cut_free_test();
+    int start;
+    if (free_now && frame_table[free_id_now].charge_cells > 0 &&
+        model.shortfall[frame_table[free_id_now].charge_target] > 0) begin
+      short_queue_frees++;
+    end
+    if (!drain_short_queues || dequeue_queue < 0) return;
+    start = $urandom_range(NUM_QUEUES - 1, 0);
+    for (int offset = 0; offset < NUM_QUEUES; offset++) begin
+      int queue = (start + offset) % NUM_QUEUES;
+      if (model.shortfall[queue] > 0 && queue_list[queue].size() > 0 && !head_stall[queue]) begin
+        dequeue_queue = queue;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic string finish_cut_free_test(string kind);
+    if (kind != "reserve_cut_free") return "";
+    $display("  charged frees of a queue with a shortfall %0d", short_queue_frees);
+    if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+    if (model.count_shortfall_writes == 0) return "reserve cut below an owed rest";
+    if (short_queue_frees == 0) return "charged free of a queue with a shortfall";
+    if (model.count_shortfall_lowered == 0) return "shortfall lowered between writes";
     return "";
   endfunction
 
