@@ -13,7 +13,8 @@ open-time table and shared remainder engine found three more (rows 55 to 57). Th
 its beats and counters behind the RAM wrappers added five rows (58 to 62), worked through while the
 change was planned and not yet read by a reviewer who had no part in it. The two-stage write slot was read by a reviewer
 who had only the requirements, the plan and the changed documents, and that reading found three
-more (rows 63 to 65). Each
+more (rows 63 to 65). Tests written from the specification after landing, and a reading of the
+specification against the block, found six more (rows 66 to 71). Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -97,9 +98,9 @@ Plan review
        pushout removes a copy that frees nothing, and Max stays there until the scan comes round, so
        far more copies are lost than exact pushout would lose.
      - requirement missed
-     - Pushout is driven by a level that counts only cells really promised. A multicast copy
-       promises none. A removal from Max compares against a runner-up kept by the scan, so Max
-       moves at once.
+     - Pushout is driven by a level that counts only cells really promised. A removal from Max
+       compares against a runner-up kept by the scan, so Max moves at once. A removed copy that
+       was not the last promises its cells only until its release is counted (row 67).
      - v16_paused_two_copy, v16_small_victims, v8_small_victims, unit tests max on three builds
 
 Second reading
@@ -346,8 +347,8 @@ deep sink.
        than T + 32, so E was X and the protected frame had to wait for all 2,048 bytes.
      - specification gap
      - The frame the port chose before the append is the one in transmission. At the ports the
-       append comes at most A = 3 x NUM_PORTS + 4 cycles after T, and the next frame counts when
-       the port's tlast comes by T + A and its first beat within 43 cycles of that tlast.
+       append comes at most A cycles after T, and E counts every frame the port chose by T + A
+       (row 70).
      - v16_turnover_all, v16_turnover_protected_half, v16_isolation
    * - 30
      - V16. Sixteen ports turn over together, which takes 32 first-cell reads against 38 read
@@ -734,8 +735,8 @@ are below.
        cells until its answer, and no request is made while the promise FIFO has fewer than two
        places.
      - medium
-     - The Pushout section of the specification now states the three rules with their cycles, and
-       that the three cycles depend on the latency of the queue manager and the cell buffer.
+     - The Pushout section of the specification stated the three rules. Row 67 replaced the
+       first of them.
      - Unit tests pushout of each build, whose cycle model checks every request
    * - 65
      - A = 3 x NUM_PORTS + 6 counted the look-ahead cycle twice. The earlier cell's look-ahead cycle
@@ -745,4 +746,76 @@ are below.
      - low
      - A is 3 x NUM_PORTS + 5.
      - Top-level tests v16_turnover_all, v16_turnover_protected, v16_turnover_protected_half and
-       v16_turnover_late_protected, which still take A as 3 x NUM_PORTS + 4 and pass
+       v16_turnover_late_protected, which take A as 3 x NUM_PORTS + 5 and pass
+
+Faults found after landing
+--------------------------
+
+Each test named below was written from the specification and failed on the RTL before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 66
+     - Tail-drop mode. A frame's first cell is written and its source then pauses while no other
+       cell passes the write slot. A RESERVE raise that completes in the pause does not see the
+       frame as in flight, because the slot's look-ahead copy of the port still describes it
+       before the frame. The raise is cleared, the later cells are judged on free above held
+       alone, and the frame is cut.
+     - requirement missed (admitted frames kept whole)
+     - In a cycle without a slot decision the frame in flight on the slot port is read from the
+       port's own frame state.
+     - v16_first_cell_raise, v8_first_cell_raise, unit tests reserve_raise_held (V16, V8)
+   * - 67
+     - Pushout mode, every egress port paused. Queue 8 holds the last remaining copy of a 28-cell
+       multicast frame at its head and two 32-cell frames behind it, and shared free is H + 1. A
+       20-cell arrival starts a pushout of the head, which promises nothing because its frame was
+       stored for two copies. The next request is decided before the head's cells reach free and
+       removes a 32-cell frame as well. Exact pushout removes one frame.
+     - requirement missed (use case 2)
+     - Every removed copy promises its frame's cells from its request. The promise waits with its
+       frame id until the release pipeline counts that pushout's release and is then retired,
+       because the cells are free or the copy was not the last. A copy whose frame already has an
+       uncounted promise takes that promise over instead.
+     - v16_last_copy_promise, v8_last_copy_promise, unit tests last_copy (V16, V8, small)
+   * - 68
+     - Scheduled-traffic egress. Class 7, open in every entry, starts five one-beat frames with
+       tuser 4,095 back to back, so B reaches 164,619 ns. B saturated at 131,071 ns, so a class 0
+       frame started about 2,000 cycles early and overran its gate's close.
+     - requirement missed (guard band)
+     - B is kept in 67 bits and stops at 2^64 ns less one eighth, which frames with their own
+       lengths cannot reach in 13.9 years. The specification gives the cap.
+     - tas_busy_time_long, unit test tas_long_busy_time
+   * - 69
+     - Scheduled-traffic egress. A read of TX_FRAMES set up in the cycle of a frame's tlast already
+       counted the frame, and a clear completing in that cycle lost it. GUARD_BAND_WAITS and
+       LENGTH_MISMATCH took the same path.
+     - low
+     - Events pass one register stage before the counters, as in the traffic manager's statistics.
+     - tas_counter_timing (top level and unit)
+   * - 70
+     - Specification, protected-class window. V16 port 5 sends an 800-byte frame with a one-beat
+       frame and a 2,048-byte frame queued behind it. A six-cell protected frame has its tlast
+       three cycles before the 800-byte frame's. The one-beat frame ends before the append and the
+       port chooses the 2,048-byte frame. E counted only the one-beat frame, so the bound asked for
+       a first beat that the block cannot give, while the requirement, counted from the enqueue,
+       is met.
+     - specification error
+     - E is the tlast of the last frame other than the protected one that the port chose in cycle
+       T + A or earlier. The testbench's window follows every such frame.
+     - v16_turnover_all, v8_turnover_all, v16_isolation, v8_isolation
+   * - 71
+     - Specification, scheduled-traffic egress. The step on T(k) was said to see the register
+       writes completed in cycle k or earlier, but the hold already uses a HOLD_ADVANCE or
+       RELEASE_ADVANCE write that completes in cycle k + 1, so preempt_hold moves one cycle sooner
+       than the rule gave.
+     - specification error
+     - The rule now includes an advance write completed in cycle k + 1, and the reference model
+       follows it.
+     - tas_fragment_hold, which rewrites HOLD_ADVANCE while the list runs

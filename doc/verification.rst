@@ -377,7 +377,7 @@ A run has 3 x NUM_PORTS rounds. The test fails when:
 * at an eight-beat sink, a first beat comes more than 43 cycles after the port's previous tlast while
   a frame that was in before the turnover is still queued, at the turnover or later in the round;
 * a protected-class frame has more than 64 ready cycles from E to its first beat. T and E are those
-  of the specification, with the append bound A = 3 x NUM_PORTS + 4. The test cannot see when a
+  of the specification, with the append bound A = 3 x NUM_PORTS + 5. The test cannot see when a
   port chooses, so it takes a frame as chosen by T + A when it is the frame being sent at T, or
   when it starts within 43 cycles of the tlast of such a frame that came by T + A;
 * a protected-class frame queued before the turnover is not the next frame of its port;

@@ -571,6 +571,9 @@ reserve_cut_repeat   as reserve_cut, with the last cut queue written again, most
 reserve_cut_stale    as reserve_cut, with idle queues rewritten with their own value to keep the guard
                      set, shortfalls lowered between writes, and first cells admitted that the
                      shortfall left by the writes alone would refuse (V16 and V8)
+reserve_cut_free     as reserve_cut, with every drain taken from a queue that has a shortfall, so
+                     free records lower shortfalls while exempt frames of other queues write cells
+                     (V16 only, 200,000 cycles)
 reserve_raise_repeat pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
                      and cells refused that a summed raise would write, with no frame admitted in
                      tail-drop mode cut (V16 and V8)

@@ -58,7 +58,7 @@ module mlw_pushout_harness
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam realtime CLOCK_PERIOD = 15.625ns;  // 64 MHz
   localparam int PROTECTED_RESERVE = NUM_CELLS / (8 * NUM_PORTS);
-  localparam int APPEND_BOUND = 3 * NUM_PORTS + 4;  // cycles from T to the append
+  localparam int APPEND_BOUND = 3 * NUM_PORTS + 5;  // cycles from T to the append
   localparam int TURNOVER_GAP = 43;
   localparam int HEADROOM = (NUM_CELLS / 4 < 32) ? NUM_CELLS / 4 : 32;
 

@@ -746,7 +746,7 @@ module mlw_tb_harness
 
   // EVERY PORT TURNS OVER IN ONE CYCLE
   localparam longint LATENCY_BOUND = 64;  // ready cycles from E to the protected first beat
-  localparam longint APPEND_BOUND = 3 * NUM_PORTS + 4;  // cycles from T to the append
+  localparam longint APPEND_BOUND = 3 * NUM_PORTS + 5;  // cycles from T to the append
   localparam longint TURNOVER_GAP = 43;
   localparam longint READY_HISTORY = 16384;
   localparam int ROUND_LIMIT = 20_000;
