@@ -590,18 +590,12 @@ the specification gives no time from those events to the free (88 cells in V16, 
 The last remaining copy of a frame stored for several copies promises its cells, as a unicast copy
 does, so the model frees them at the logged pushout in the same way. The exception is a frame whose
 other copy the model still counts as being sent. The block may release that copy only after the
-request, and the pushed copy then promised nothing, so for the next 8 cycles the model leaves the
-frame's cells out of the shared free that it checks. The specification gives no time from the
+request, so the pushed copy's promise is withdrawn before the other release frees the cells, and for
+the next 8 cycles the model leaves the frame's cells out of the shared free that it checks. The specification gives no time from the
 release to the free, and 8 cycles is the model's own figure.
 
-In ``v8_hot_spot_multicast`` the block pushed out four copies of queue 24 on requests in cycles
-102,300 to 102,303, and the first three were the last copies of multicast frames of 2, 12 and 13
-cells. FREE_CELLS read 544 in cycle 102,298, 555 in cycle 102,302 (an egress release of 11 cells)
-and 590 in cycle 102,306, with HELD_CELLS at 512. The model counts the 27 cells of those three
-frames as promised, so it sees the fourth pushout made at a shared free of at least 70, above H by
-more than the 32-cell margin, and the test fails on this RTL (see the open findings). The reads
-come from ``+STATUS_TRACE_FROM=<cycle>``, which polls FREE_CELLS from that cycle in tests that make
-no APB access under traffic, and the requests and responses from ``+PUSHOUT_TRACE``.
+FREE_CELLS can be polled from a chosen cycle with ``+STATUS_TRACE_FROM=<cycle>`` in tests that make
+no APB access under traffic, and the requests and responses printed with ``+PUSHOUT_TRACE``.
 
 Every test also prints how many admission decisions the model checked exactly, for first cells and
 for later cells apart. The others fell within the margins and were followed.
@@ -735,30 +729,30 @@ test on the seed of its list line.
 figure                                         V16                    V8
 ============================================== ====================== ======================
 hot_spot frame loss, block                     0.1691                 0.1872
-hot_spot frame loss, model with exact pushout  0.1689                 0.1861
-hot_spot loss relative to exact pushout        +0.1%                  +0.6%
-mean victim length over longest queue length   0.999 (target 0.9)     1.000
+hot_spot frame loss, model with exact pushout  0.1691                 0.1868
+hot_spot loss relative to exact pushout        +0.0%                  +0.2%
+mean victim length over longest queue length   0.998 (target 0.9)     1.000
 isolation protected-class loss                 0 of 87                0 of 40
-isolation ready cycles from E, at most         10 (bound 64)          14
-isolation pushouts checked against reserves    940, none below        392, none below
-pushout_toggle pushouts before, off, after     47, 1, 203
-reserve_rewrite RESERVE writes and pushouts    224 and 486
+isolation ready cycles from E, at most         6 (bound 64)           15
+isolation pushouts checked against reserves    945, none below        392, none below
+pushout_toggle pushouts before, off, after     47, 1, 210
+reserve_rewrite RESERVE writes and pushouts    224 and 488
 same_cycle_removal one-frame meetings          3 in 144 trials        3 in 144 trials
-same_cycle_removal pushouts above a reserve    4, 2 back to back      4, 2 back to back
+same_cycle_removal pushouts above a reserve    4, 4 back to back      4, 4 back to back
 max_paused_reserves protected-class loss       0 of 64                0 of 64
-hot_spot_multicast copy loss, block            0.0914                 0.1250
-hot_spot_multicast copy loss, exact pushout    0.0893                 0.1236
-hot_spot_multicast loss relative to exact      +2.3%                  +1.1%
-hot_spot_multicast mean victim over longest    0.994                  0.994
+hot_spot_multicast copy loss, block            0.0887                 0.1239
+hot_spot_multicast copy loss, exact pushout    0.0881                 0.1230
+hot_spot_multicast loss relative to exact      +0.7%                  +0.7%
+hot_spot_multicast mean victim over longest    0.996                  1.000
 release_during_pushout trials, two pushouts    0 of 96                0 of 96
 tail_drop_reserves frames cut, raise and cut   0 of 8, 0 of 4         0 of 4, 0 of 2
 reserve_cut_repeat exempt frames cut           0 of 8                 0 of 4
-reserve_cut_repeat probe in flight, after      sent, sent             refused, sent
-reserve_cut_stale probe after the cut          refused (known)        not run
-protected_turnover protected first beat        mean 16.0, most 22     mean 11.0, most 14
+reserve_cut_repeat probe in flight, after      sent, sent             sent, sent
+reserve_cut_stale probe after the cut          sent                   sent
+protected_turnover protected first beat        mean 8.2, most 9       mean 8.2, most 9
 protected_turnover any port's first beat       most 37                most 21
-first_cell_raise rounds with the frame cut     4 of 8 (known)         4 of 8 (known)
-last_copy_promise rounds with two pushouts     6 of 6 (known)         6 of 6 (known)
+first_cell_raise rounds with the frame cut     0 of 8                 0 of 8
+last_copy_promise rounds with two pushouts     0 of 6                 0 of 6
 ============================================== ====================== ======================
 
 The protected_turnover rows count cycles from the tlast that every port takes in the same cycle to
@@ -766,19 +760,6 @@ the next first beat, and the bound is 64.
 
 Open findings:
 
-* first_cell_raise fails on V16 and V8 (listed in ``dv/known_failures.txt``). The four rounds that
-  stop the frame with its first cell written (after 8 or 12 beats, raises of 40, 64, 100 and 200)
-  end with FREE_CELLS at 4,096 and DROP_COUNT up by one, and the block's ``a_tail_drop_no_cut``
-  assertion fires. The rounds that stop after 2, 8, 16 and 31 cells keep the frame whole.
-* last_copy_promise fails on V16 and V8 (listed). In all six rounds the block pushes out the head
-  and then one of the maximum frames behind it, so PUSHOUT_COUNT rises by two and shared free ends
-  32 cells above the expected value. In the first round it reads 73 where 41 is expected.
-* v8_hot_spot_multicast fails for the same reason (listed). It passed while the model let a
-  pushout of a last copy promise nothing, and it fails on the fourth pushout described above.
-* reserve_cut_stale fails on V16 (listed in ``dv/known_failures.txt``). After the cut of
-  RESERVE[113] the block refuses the probe (frame 14:0) once the twelve exempt frames have ended,
-  while the two other frames from the cut still arrive. The model admits it for certain, because
-  the cut's shortfall has fallen to zero with the owed cells written. V8 has not been run.
 * In the pushout harness the model still follows many first-cell decisions that fall within its
   margins (2,217 of 5,068 in v16_hot_spot and 1,376 of 1,916 in v16_pushout_toggle).
 
