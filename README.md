@@ -124,14 +124,14 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Use case 2, V16: frame loss against exact pushout | 0.1691 against 0.1691 (0.0%) | within 10% | `make test TEST=v16_hot_spot` |
 | Use case 2, V16: mean victim length over longest length | 0.998 over 857 pushouts | 0.9 | `make test TEST=v16_hot_spot` |
 | Use case 2, V8: loss against exact pushout, victim ratio | 0.1872 against 0.1868 (0.2%), 1.000 | within 10%, 0.9 | `make test TEST=v8_hot_spot` |
-| Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +1.9% and -0.4%, victim ratios 0.990 and 0.986 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
+| Use case 2 with a quarter multicast, V16 and V8: copy loss against exact pushout | +0.7% and +0.7%, victim ratios 0.996 and 1.000 | within 10%, 0.9 | `make test TEST=v16_hot_spot_multicast` |
 | Use case 3, V16: protected-class loss, latency after E | 0 of 87 lost; at most 6 ready cycles | no loss; 64 cycles | `make test TEST=v16_isolation` |
 | Use case 3, V16: pushouts below a reserve | none of 945 (smallest margin 26 cells) | none | `make test TEST=v16_isolation` |
 | Use case 3, V8 | 0 of 40 lost; at most 15 ready cycles; none of 392 below a reserve | as V16 | `make test TEST=v8_isolation` |
 | Protected frame when every port turns over together, V16 and V8 | first beat at most 9 cycles after the common tlast; slowest port 37 (V16) and 21 (V8) | 64 cycles | `make test TEST=v16_protected_turnover` |
 | Every port turning over in one cycle, frames of 3 to 32 cells queued, V16 and V8 | slowest port 37 (V16) and 22 (V8) at eight-beat sinks; protected frames at most 9 ready cycles after E (33 with eight protected frames) | 43 cycles; 64 ready cycles | `make test TEST=v16_turnover_all`, `TEST=v8_turnover_all`, `TEST=v16_turnover_protected_half` |
 | Use case 4, V16 and V8: queue appends under broadcast overload | 1.000 per cycle (64.0 M/s) on both | 64 M/s | `make test TEST=v16_uc4_broadcast_rate`, `TEST=v8_uc4_broadcast_rate` |
-| Paused two-copy case: copies lost against exact pushout | V16 9 against 8, V8 8 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
+| Paused two-copy case: copies lost against exact pushout | V16 8 against 8, V8 9 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
 | Write slot with every port sending one-beat frames, V16 and V8 | 1.000 cells per cycle (1,669 in 1,669 and 1,861 in 1,861 cycles) | one cell per cycle | `make test TEST=v16_slot_rate`, `TEST=v8_slot_rate` |
 | Read slot worst case from the ports (half the ports turning over together, the others with refills due), V16 and V8 | no underrun; turnover gaps at most 29 (V16) and 17 (V8) cycles | no underrun; 43 cycles | `make test TEST=v16_egress_worst_case`, `TEST=v8_egress_worst_case` |
 | Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 447 lines and 99.5% of 662 branches (99.3% and 99.4% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.8% of 164 and 98.2% of 170; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
@@ -211,10 +211,12 @@ and report on every test run without failing it.
   their queue and so sends nothing. The lossless check of the protected class is skipped in tail-
   drop mode and near reserve raises, and the RX_FRAMES and TX_FRAMES counters are compared within a
   64-cycle window, because the specification gives no delay from the port to the counter.
-- A multicast copy whose frame just lost a copy to one of the last four multicast pushouts counts
-  its cells against the cell trigger for three cycles. The specification now states the rule, but
-  the three cycles are measured, so they depend on the latency of the queue manager and the cell
-  buffer.
+- Every copy that a pushout removes promises its frame's cells until the queue manager counts its
+  release, because the engine cannot see whether other copies remain. A copy that was not the last
+  therefore holds its cells against the cell trigger for about three cycles, so while only the cell
+  pool is short a frame with many copies loses one copy per release latency (`v8_paused_two_copy`
+  lost 9 copies against 8 for exact pushout). The promise FIFO's 16 frame-id compares on the issue
+  path have not been synthesized or timed.
 - V8's maximum tree lags the keys by about three cycles, so several pushouts can land on one queue
   before Max moves. The pushout port re-checks each one, so no reserve is broken.
 - The register cases run on the small build only. The V16 and V8 register maps are checked by
@@ -226,9 +228,15 @@ and report on every test run without failing it.
   partial chain is dropped, so those two checks are vacuous in the block-level proof and run only in
   simulation. Induction does not close without lemmas on the contents of the FIFOs and RAMs. The two
   further blocks have no proofs.
-- Mutants M006 and M008 survive and are waived, each with its reason in the table. M034 left the
-  table when its line was removed, and M037 and M038 were drawn in its place. M045 left it because
-  it does not build, and M047 was drawn in its place.
+- Mutants M006 and M008 survive and are waived, each with its reason in the table. The rows that
+  did not build or whose drawn line was removed have left the table, and later draws added rows
+  with new ids (the mutant notes list them). M048 survived its named test and is killed by
+  `reserve_cut_free_v16`, a unit test added for it. The draw script's default test for the
+  register and statistics unit is the replication engine's testbench, which does not contain that
+  unit, so that column is set by hand.
+- The admission unit bench takes the first queued RESERVE write in the call made during reset, so
+  that write never reaches the block and one protected queue keeps its reset reserve. The bench's
+  model follows the same reserve, so no check is wrong, but the stimulus is not the one configured.
 - An ingress port can put a cell into the write slot at most every third cycle, so at least three
   ports with ready cells are needed to fill every slot. Only frames of one or two beats fill cells
   that fast.
@@ -259,7 +267,7 @@ and report on every test run without failing it.
   new starts for at least 67 cycles while the change time is computed, and up to 133 when it waits
   for a realignment on the shared engine. Lists with less than about three cycles per entry cannot
   keep pace. The open-time table is 17,408 bits on five 1,024-word two-port macros, most of whose
-  words are unused. The new per-class open-time add and compare and the table read have not been
+  words are unused. The new per-class open-time add and compare, the table read and the 67-bit busy time have not been
   synthesized or timed.
 - The scheduled-traffic egress adds to an express frame's guard band the busy time of frames it
   started, but not the part of a preemptable frame that the MAC merge sublayer cannot cut (up to 139
