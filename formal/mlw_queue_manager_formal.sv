@@ -44,7 +44,7 @@ module mlw_queue_manager_formal
   chain_t queue_buffer_chain;
   logic queue_admission_free_valid;
   frame_record_t queue_admission_free_record;
-  logic queue_admission_free_pushout;
+  logic queue_admission_pushout_counted;
   count_t [NUM_QUEUES-1:0] queue_frames;
   count_t [NUM_QUEUES-1:0] queue_length;
   entry_desc_t [NUM_QUEUES-1:0] queue_head;
@@ -93,7 +93,7 @@ module mlw_queue_manager_formal
       .buffer_queue_chain_pause      (chain_pause),
       .queue_admission_free_valid    (queue_admission_free_valid),
       .queue_admission_free_record   (queue_admission_free_record),
-      .queue_admission_free_pushout  (queue_admission_free_pushout),
+      .queue_admission_pushout_counted  (queue_admission_pushout_counted),
       .csr_reserve                   (reserve),
       .queue_frames                  (queue_frames),
       .queue_length                  (queue_length),
