@@ -393,13 +393,17 @@ module mlw_admission_env
         frame_cells_min = 16;
         preload_cells = NUM_CELLS - NUM_CELLS / 4;
       end
-      "reserve_cut", "reserve_cut_repeat": begin
+      "reserve_cut", "reserve_cut_repeat", "reserve_cut_free": begin
         pushout_enable_start = 0;
         reserve_write_percent = 4;
         reserve_cut_only = 1;
         if (test_name.substr(0, 17) == "reserve_cut_repeat") begin
           reserve_write_percent  = 8;
           reserve_repeat_percent = 70;
+        end
+        if (test_name.substr(0, 15) == "reserve_cut_free") begin
+          drain_short_queues = 1;
+          test_cycles = 200000;
         end
         reserve_start = 64;
         reserve_min = 0;
@@ -470,8 +474,7 @@ module mlw_admission_env
         reserve_write_percent = 3;
       end
       default: begin
-        if (!configure_shortfall_test() && !configure_held_frame_test() &&
-            !configure_cut_free_test()) begin
+        if (!configure_shortfall_test() && !configure_held_frame_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -1415,28 +1418,6 @@ module mlw_admission_env
   // long because a first cell seldom meets a freshly lowered shortfall at the refusal threshold.
   bit drain_short_queues = 0;
   int short_queue_frees = 0;
-
-  function automatic bit configure_cut_free_test();
-    drain_short_queues = 0;
-    short_queue_frees = 0;
-    if (test_name.substr(0, test_name.len() - BUILD.len() - 2) != "reserve_cut_free") return 0;
-    pushout_enable_start = 0;
-    reserve_write_percent = 4;
-    reserve_cut_only = 1;
-    reserve_start = 64;
-    reserve_min = 0;
-    reserve_max = 64;
-    load_percent = 80;
-    protected_percent = 60;
-    multicast_percent = 0;
-    error_percent = 0;
-    frame_cells_min = frame_cells_max;
-    drain_percent = 2;
-    drain_short_queues = 1;
-    test_cycles = 200000;
-    preload_cells = NUM_CELLS - NUM_PORTS * reserve_start - NUM_CELLS / 32;
-    return 1;
-  endfunction
 
   function automatic void drive_cut_free_test();
     int start;
