@@ -14,7 +14,9 @@ its beats and counters behind the RAM wrappers added five rows (58 to 62), worke
 change was planned and not yet read by a reviewer who had no part in it. The two-stage write slot was read by a reviewer
 who had only the requirements, the plan and the changed documents, and that reading found three
 more (rows 63 to 65). Tests written from the specification after landing, and a reading of the
-specification against the block, found six more (rows 66 to 71). Each
+specification against the block, found six more (rows 66 to 71). The rule that every removed copy
+promises its frame's cells was read by a reviewer who had only the requirements, the plan and the
+changed documents, and that reading found five more (rows 72 to 76). Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -819,3 +821,66 @@ Each test named below was written from the specification and failed on the RTL b
      - The rule now includes an advance write completed in cycle k + 1, and the reference model
        follows it.
      - tas_fragment_hold, which rewrites HOLD_ADVANCE while the list runs
+
+Review of the pushout promise of every removed copy
+---------------------------------------------------
+
+The reviewer worked these cases through the changed Pushout rules and found no fault in them: a
+unicast removal with an idle release pipeline, a last copy removed after the other copy was
+counted, an egress release of the other copy in the cycle of the removal and in each of the three
+cycles after it, a cancelled removal, a takeover whose older promise is counted in the answer cycle
+or later, three or more copies removed back to back, reuse of a frame id, the promise FIFO under a
+chain pause, pushout disabled in mid-flight, reset in mid-operation, the paused two-copy case of
+row 8 and use case 4. The faults the reviewer showed are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 72
+     - Only the cell trigger runs, and Max's head is a 32-cell frame with f copies, all still
+       queued. Each removal promises 32 cells, which lifts the level above H until its release is
+       counted, so the next copy is requested about five cycles later and the frame is freed after
+       about 5f cycles. At one written cell per cycle shared free reaches zero first for f of 8 or
+       more, and cells outside a reserve are then refused while Max is still eligible.
+     - requirement missed (pushout when the pool is full)
+     - None yet. The suggested fix leaves out of the trigger's level the live promise of the frame
+       at the head of Max, so the copies of one frame go one per cycle. Listed in the known issues.
+     - Not covered
+   * - 73
+     - The Pushout rules did not say whether a removal counted in the cycle of a request on
+       another copy of its frame still matches, kept the older promise up to its count cycle
+       although a takeover clears it, and did not cover the answer cycle of a cancelled request on
+       another copy, where the cells are promised twice.
+     - specification gap
+     - The Pushout rules now give the outcome of each meeting, including the two cases where the
+       cells count twice in one decision.
+     - Unit tests pushout and last_copy of each build, whose cycle model checks every request
+   * - 74
+     - A mark without a free retires the oldest promise, but no assertion ties it to that
+       promise's frame. A lost mark would leave up to 32 cells promised for ever.
+     - verification gap
+     - None in the design. The queue manager's unit bench checks one mark per done pushout in
+       removal order, and the admission checker asserts a live promise for every mark. Listed in
+       the known issues.
+     - qm_small_random and the other queue manager unit tests
+   * - 75
+     - A removed frame charged to its queue's reserve raises held by its charge when it is freed,
+       so shared free gains less than the promised cells. Six charged maximum frames at the head
+       of Max each promise 32 cells and gain nothing. This held for unicast copies before and now
+       holds for multicast copies too.
+     - low
+     - None. Listed in the known issues.
+     - Not covered
+   * - 76
+     - No removal is requested while 15 or 16 removed copies wait, but the release FIFO and the
+       pipeline stages allow about seven uncounted removals, so the limit is never reached.
+     - low
+     - None. The rule stays as a bound.
+     - Not covered
+

@@ -343,9 +343,10 @@ Pushout
 
 While pushout is enabled, key[Max] is above zero, and either shared free plus the cells promised by
 pushouts in flight is at most H, or shared entries plus the entries promised by pushouts in flight
-is at most H_e, the engine removes the head frame copy of Max, one removal per cycle. Every removed
-copy promises its frame's cells until its release is counted, because any copy can be the last one
-left, including a copy of a frame stored for several copies whose other copies have been sent.
+is at most H_e, the engine removes the head frame copy of Max, one removal per cycle. The cells of
+every removed copy's frame stay promised until that copy's release is counted, because any copy can
+be the last one left, including a copy of a frame stored for several copies whose other copies have
+been sent.
 Every removal is checked against the queue as it is at that cycle: the queue holds a frame, is not a
 protected-class queue, is not being dequeued by its egress port in the same cycle, and keeps
 ``len - head cells >= reserve``. So the protected class is never a victim and no queue is pushed
@@ -363,12 +364,17 @@ Four more rules apply to the promised cells and to the requests:
   head alike, and 32 cells when the queue shows no head. The answer in cycle t+1 replaces this from
   cycle t+2 with the cells of the removed copy, or withdraws it.
 * The cells of a removed copy stay promised up to and including the cycle in which the queue
-  manager counts its release. Releases of removed copies are counted in the order of the removals,
-  each no earlier than cycle t+3. When the copy is the last one of its frame, the frame's chain is
-  freed in that cycle. Otherwise the promise is withdrawn there.
-* While an earlier removed copy of the same frame is still uncounted, a request on a multicast copy
-  promises nothing in cycle t and takes the earlier promise over from cycle t+2 if it is done. The
-  cells of a frame are therefore never promised twice.
+  manager counts its release, unless a later removal has taken the promise over. Releases of
+  removed copies are counted in the order of the removals, each no earlier than cycle t+3. When the
+  copy is the last one of its frame, the frame's chain is freed in that cycle. Otherwise the
+  promise is withdrawn there.
+* While an earlier done removal of the same frame is uncounted in cycle t, a request on a
+  multicast copy promises nothing in cycle t and, if it is done, takes the earlier promise over
+  from cycle t+2, so the earlier one holds no cells from then on, its count cycle included. The
+  earlier removal may be the one answered in cycle t. A removal counted in cycle t itself does not
+  match, so the request promises the cells at once and they are counted twice in the decision of
+  cycle t. So are they in cycle t when the request of cycle t-1 on another copy of the frame is
+  answered as cancelled in cycle t. Otherwise the cells of a frame are never promised twice.
 * No removal is requested while 15 or 16 removed copies wait for their releases to be counted. The
   queue manager takes no removal while its FIFO of pushout releases is full or the cell buffer has
   paused the chains, and it answers a request presented then as cancelled.

@@ -452,16 +452,19 @@ are in ``buffer_free_cells`` from the next cycle. Without it the copy was not th
 promise is simply withdrawn. Either way the engine retires its oldest promise, because pushout
 releases leave the release pipeline in the order they were done. An egress release never retires a
 promise. The queue manager's checker asserts that a marked unicast free belongs to the oldest done
-unicast pushout not yet freed.
+unicast pushout not yet freed, and the queue manager's unit bench checks that the mark rises once
+for every done pushout, in the order of the removals. No assertion ties a mark without a free to
+its frame, because no frame id goes with it.
 
 Every multicast copy promises its cells because any copy may be the last one left, and the engine
 cannot see whether the other copies were sent. Knowing it at issue would take the release count of
 the head's frame: a second read port on the count RAM, or a NUM_CELLS-bit flag vector with a read
 multiplexer at every head refresh, plus forwarding from the release FIFO. The price of promising
 every copy is that a copy that was not the last holds its cells against the cell trigger until its
-release is counted, about three cycles. While the cell trigger alone drives pushouts, a frame with
-many copies in long queues is therefore removed at one copy per release latency rather than one
-per cycle.
+release is counted. The next copy of the same frame is then requested about five cycles after the
+one before, because the decision that sees the withdrawal comes in the cycle after the count. While
+the cell trigger alone drives pushouts, a frame with f copies all still queued is therefore freed
+only after about 5f cycles, and with many copies shared free can run out first.
 
 Of several uncounted removals of one frame only the newest can free it, since their releases are
 counted in order. A request on a multicast head whose frame has an uncounted promise, or whose frame

@@ -213,10 +213,19 @@ and report on every test run without failing it.
   64-cycle window, because the specification gives no delay from the port to the counter.
 - Every copy that a pushout removes promises its frame's cells until the queue manager counts its
   release, because the engine cannot see whether other copies remain. A copy that was not the last
-  therefore holds its cells against the cell trigger for about three cycles, so while only the cell
-  pool is short a frame with many copies loses one copy per release latency (`v8_paused_two_copy`
-  lost 9 copies against 8 for exact pushout). The promise FIFO's 16 frame-id compares on the issue
-  path have not been synthesized or timed.
+  therefore holds its cells against the cell trigger until its count, and the next copy of its
+  frame is requested about five cycles after it (`v8_paused_two_copy` lost 9 copies against 8 for
+  exact pushout). A review of the rule showed that while only the cell pool is short, a frame with
+  eight or more copies still queued can take long enough to free that shared free reaches zero and
+  cells outside a reserve are refused while Max is still eligible (design review row 72). No test
+  covers that case, and the suggested fix, leaving the live promise of the frame at Max's head out
+  of the trigger's level, is not built. The promise FIFO's 16 frame-id compares on the issue path
+  have not been synthesized or timed.
+- A removed frame charged to its queue's reserve raises held when it is freed, so its promise
+  overstates what shared free gains (design review row 75). A mark of a counted pushout release
+  that frees nothing carries no frame id, so no assertion ties it to the promise it retires, and
+  only the queue manager's unit bench checks that one mark comes for every done pushout, in order
+  (row 74).
 - V8's maximum tree lags the keys by about three cycles, so several pushouts can land on one queue
   before Max moves. The pushout port re-checks each one, so no reserve is broken.
 - The register cases run on the small build only. The V16 and V8 register maps are checked by
