@@ -1292,7 +1292,8 @@ runner's seed of the random initial state follows from the name as for a listed 
 ============================ ================ ===========================================
 tests                        seeds            result
 ============================ ================ ===========================================
-v16_soak_a                   161, 162, 163    162 and 163 pass, 161 fails (known failure)
+v16_soak_a                   161, 162, 163    162 and 163 pass, 161 passes since the mend of
+                                              the last copy's promise
 v16_soak_b                   164, 165, 166    pass
 v16_soak_tail_drop           167, 168, 169    pass
 v16_soak_long                170, 171, 172    pass
@@ -1306,15 +1307,10 @@ small_soak_c                 367, 368, 369    pass
 small_soak_long              370, 371, 372    pass
 ============================ ================ ===========================================
 
-``v16_soak_a_161`` is in the V16 list and in the known failures. At its second drain point the
-model holds 34 cells and two entries more than the block, and at its third 31 cells and one entry,
-the copy of frame 12:245 for queue 100. It admitted that copy for certain in cycle 193,357 while its
-free cells were within 2 of FREE_CELLS. From about cycle
-210,300 FREE_CELLS is 31 to 34 cells above the model's count, while FREE_CELLS less held is about
-120 to 190 cells, above H plus the model's margin. The queue's DROP_COUNT and PUSHOUT_COUNT account
-for the copy. The entry pool was not logged, so we could not tell whether the block pushed the copy
-out on its entry trigger, dropped a later cell, or the model's view of the pool is off there. Until
-that is traced it counts as a possible fault of the block.
+``v16_soak_a_161`` is in the V16 list. Before the mend of the last copy's promise it failed at its
+second and third drain points, where the model held the copy of frame 12:245 for queue 100 that
+the block had removed, with the queue's DROP_COUNT and PUSHOUT_COUNT accounting for it. It passes
+since the mend. That the extra pushout of a last copy caused it is likely but was not traced.
 
 Before the model's changes of this build, earlier sweeps ran the small build on seeds 311 to 350
 and V16 and V8 on seeds 111 to 158 and 211 to 250, most at 40,000 traffic cycles. Those results

@@ -189,15 +189,10 @@ and report on every test run without failing it.
   reason. With a partial last beat an eight-beat sink holds 39 to 43 cycles of work at tlast, and
   the unit tests measured gaps of 40 and 41 cycles, so the MAC can idle for up to two cycles.
   Nothing bounds the gap below 43. The age order of the read slot has not been timed.
-- `v16_soak_a_161` and `v8_soak_b` fail (known failures) on copies that the reference model admitted
-  for certain and the block never sent. In `v16_soak_a_161` the model still holds a 31-cell copy of
-  frame 12:245 for queue 100, admitted at cycle 193,357, that the block freed around cycle 210,300,
-  and the queue's drop and pushout counters account for the copy. In `v8_soak_b` the model expects
-  4,030 free cells at the last drain point where the block has 4,096, because it admitted copies of
-  frames 6:202, 4:395, 5:359 and 2:257 (queues 32, 38 and 42) with shared free between 519 and 1,533
-  cells. `v8_soak_b` passed against the same model before the egress read-order change was merged
-  in. Neither is traced, so both count as possible faults of the block, which a release must not
-  carry.
+- `v16_soak_a_161` and `v8_soak_b`, listed as known failures before this build, pass on it
+  (`make coverage`). Both had failed on copies that the block removed and the reference model kept,
+  which is what the extra pushout of design review row 67 did, but neither failure was traced to
+  that cause.
 - The reference model's free-cell, queue-length, tail and multicast-free margins are still measured,
   because the specification bounds the time from a cell's last beat to its decision only by the
   round robin and the wait for a cell id. Its pushout-trigger lag (2 cycles) and shared-entry lag (2
@@ -206,7 +201,8 @@ and report on every test run without failing it.
   the model follows most decisions that fall inside its margins instead of checking them. The
   counters and status registers are checked exactly.
 - The soak tests (`dv/tb/soak_v16`, `soak_v8`, `soak_small`) ran three more seeds each at full
-  length (161 to 172, 261 to 272 and 361 to 372), and all passed but `v16_soak_a_161`. The tail-drop
+  length (161 to 172, 261 to 272 and 361 to 372) on the build before this one, and all passed but
+`v16_soak_a_161`, which passes on this build. The tail-drop
   soak is left out at the small size, where tail drop admits only frames with 32 cells of room on
   their queue and so sends nothing. The lossless check of the protected class is skipped in tail-
   drop mode and near reserve raises, and the RX_FRAMES and TX_FRAMES counters are compared within a
