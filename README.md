@@ -134,19 +134,19 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Paused two-copy case: copies lost against exact pushout | V16 8 against 8, V8 9 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
 | Write slot with every port sending one-beat frames, V16 and V8 | 1.000 cells per cycle (1,669 in 1,669 and 1,861 in 1,861 cycles) | one cell per cycle | `make test TEST=v16_slot_rate`, `TEST=v8_slot_rate` |
 | Read slot worst case from the ports (half the ports turning over together, the others with refills due), V16 and V8 | no underrun; turnover gaps at most 29 (V16) and 17 (V8) cycles | no underrun; 43 cycles | `make test TEST=v16_egress_worst_case`, `TEST=v8_egress_worst_case` |
-| Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 447 lines and 99.5% of 662 branches (99.3% and 99.4% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.8% of 164 and 98.2% of 170; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 455 lines and 99.4% of 670 branches (99.4% and 99.3% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.2% of 170 and 98.3% of 172; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
 | Test plan cover points | 74 of 74 hit: 14 of the traffic manager, 5 of the APB access stage, 41 of the replication engine, 14 of the scheduled-traffic egress | all | `make coverage` |
 | Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 15 | pass | `make formal` |
 | Murphi models of the replication engine's sequence recovery (messages, and the decision stage cycle by cycle) | no error; 158,976 and 123,930 states, checked in 13 s and 7 s (about 150 s and 110 s at a load near 30) | no error within five minutes each | `make model` |
 | Replication engine output stall after the input tlast, output ready | every frame within the specification's bound (two cycles), and within its start bound after the decision | the specification's bounds | `make test TEST=v16_stall_bound`, `TEST=small_stall_bound` |
-| Planted RTL faults (deliberate test bugs) | 37 of 39 killed, 2 waived with reasons (M006 equivalent, M008 with its reason in the table), none survived; M039 to M047 (M045 left the table) are the two further blocks' share | all killed, at most two waived | `make mutants` |
+| Planted RTL faults (deliberate test bugs) | 37 of 39 killed, 2 waived with reasons (M006 equivalent, M008 with its reason in the table), none survived; M048 to M052 are the latest draw | all killed, at most two waived | `make mutants` |
 | V8 synthesis at full size, single-stage slot | 597,278 cells, 45,288 flops, 75 SRAM macros, 25.02 mm2; worst setup slack +0.306 ns slow and +8.635 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
 | Admission engine alone at V8 size, single-stage slot | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
 | Admission engine alone at V16 size, two-stage write slot | 462,092 cells, 9,812 flops, 4.416 mm2; worst setup slack -2.105 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.509 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
 | V16 synthesis at full size, single-stage slot | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
 | Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
 | Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
-| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 274 tests passed, 1 failed (`v8_soak_b`, since listed as a known failure) and 1 known failure; coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 423 passed and 2 failed (the test and its missing coverage data) in 36 minutes (lint 12 s, elaboration 37 s, proofs 130 s, coverage 1,344 s, mutants 632 s) with a niced layout and a niced synthesis sharing the machine | half an hour | `.ci/run` |
+| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 290 tests passed, 0 failed, no known failures; coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 439 passed, 0 failed in 35 minutes (lint 16 s, elaboration 40 s, proofs 157 s, coverage 1,264 s, mutants 586 s) in a fresh clone, with little else running | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
 test that covers it.
@@ -281,9 +281,7 @@ and report on every test run without failing it.
   express frame for about 142 byte times (the tests saw at most 111). The specification's settle
   bound for a time step is stated for a step alone, while the tests count it from the switch when a
   list switches after a step.
-- `.ci/run` took 36 minutes on the 8-core machine against the half hour it aims at, while a niced
-  layout and a niced synthesis shared the machine. It has not been timed on a quiet machine. From
-  the CPU seconds of its parts it should take about 24 minutes there and about 97 minutes on a
-  two-core machine, inside CI's two hours but far from the half hour. The replication engine's
-  top-level folder is now the longest build (876 s against 224 s for the scheduled-traffic egress's
-  and 521 s for V16's main folder in that run).
+- `.ci/run` took 35 minutes on the 8-core machine with little else running, against the half hour
+  it aims at. It has not been run on a two-core machine, which would take several times as long.
+  The longest builds are V8's pushout folder (813 s) and the replication engine's
+  top-level folder (697 s).
