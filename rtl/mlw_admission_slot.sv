@@ -366,10 +366,10 @@ module mlw_admission_slot
       if (slot_frame.in_reserve && queue_open[slot_frame.charge_queue] && free_any) begin
         decide_write = 1'b1;
         charge_now   = 1'b1;
-      end else if (slot_frame.exempt && !csr_pushout_enable) begin
-        // Free still counts the rest of an exempt frame after a RESERVE write lowers its charge
-        // queue below what the frame is owed, so it is written from free and not shared free.
-        decide_write = free_any;
+      end else if (slot_frame.exempt) begin
+        // An exempt frame that can no longer charge its queue is written from free in tail-drop
+        // mode, because its exemption counted free for its whole rest. The raise is not for it.
+        decide_write = csr_pushout_enable ? shared_any : free_any;
       end else begin
         decide_write = raised_room;
       end
