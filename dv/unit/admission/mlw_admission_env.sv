@@ -474,7 +474,8 @@ module mlw_admission_env
         reserve_write_percent = 3;
       end
       default: begin
-        if (!configure_shortfall_test() && !configure_held_frame_test()) begin
+        if (!configure_shortfall_test() && !configure_held_frame_test() &&
+            !configure_cut_held_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -524,6 +525,7 @@ module mlw_admission_env
       port_destinations[port] = 16'((1 << NUM_PORTS) - 1);
     end
     shape_held_frame(port);
+    shape_cut_held_frame(port);
   endfunction
 
   function automatic void reset_surroundings();
@@ -568,6 +570,7 @@ module mlw_admission_env
       end
     end
     reset_held_frame_test();
+    reset_cut_held_test();
     dequeue_response_queue = -1;
     // Frames already queued at the start, admitted outside any reserve
     while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
@@ -635,7 +638,7 @@ module mlw_admission_env
       for (int offset = 0; offset < NUM_PORTS; offset++) begin
         int port = (round_robin + offset) % NUM_PORTS;
         if (!look_busy && !(slot_busy && port == slot_port) && chance(load_percent) &&
-            held_port_offers(port)) begin
+            held_port_offers(port) && cut_port_offers(port)) begin
           look_busy   = 1;
           look_port   = port;
           round_robin = (port + 1) % NUM_PORTS;
@@ -771,6 +774,7 @@ module mlw_admission_env
     end
     drive_shortfall_test();
     drive_held_frame_test();
+    drive_cut_held_test();
     drive_cut_free_test();
     csr_admission_reserve_valid = write_queue >= 0;
     csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
@@ -1146,6 +1150,7 @@ module mlw_admission_env
       default: begin
         missing = finish_shortfall_test(kind);
         if (missing == "") missing = finish_held_frame_test(kind);
+        if (missing == "") missing = finish_cut_held_test(kind);
         if (missing == "") missing = finish_cut_free_test(kind);
       end
     endcase
@@ -1408,6 +1413,157 @@ module mlw_admission_env
     if (held_first_writes == 0) return "raise while only the first cell is written";
     if (held_end_writes == 0) return "raise right after the last cell";
     if (model.count_raise_used == 0) return "cell written from a raise";
+    return "";
+  endfunction
+
+  // CUT HELD FRAME TEST
+  // An idle queue's reserve of 4,000 keeps held above free in the empty buffer, so shared free is
+  // zero throughout. One port sends an exempt maximum frame to queue (2, 0), whose reserve of 64 is
+  // lowered to 0 or 10 while the frame is held, and the rest of the frame must come from free.
+  localparam int CUT_PORT = 1;
+  localparam int CUT_DESTINATION = 2;
+  localparam int CUT_RESERVE = 64;
+  localparam int CUT_IDLE_RESERVE = 4000;
+  localparam int CUT_CYCLES = 120;
+  localparam int CUT_KINDS = 4;
+
+  typedef enum int {
+    CUT_SETTLE,
+    CUT_HEAD,
+    CUT_WAIT,
+    CUT_REST,
+    CUT_CLEAN
+  } cut_phase_t;
+
+  // Cells written before the hold in each kind of round
+  int cut_head_cells[CUT_KINDS] = '{3, 1, 12, 31};
+
+  bit cut_test = 0;
+  int cut_value;
+  cut_phase_t cut_phase;
+  int cut_round;
+  int cut_since;
+  int cut_write_at;
+  int cut_frame_id;
+  int cut_frames_whole;
+  int cut_frames_cut;
+
+  function automatic int cut_target_queue();
+    return CUT_DESTINATION * NUM_CLASSES;
+  endfunction
+
+  function automatic int cut_idle_queue();
+    return (NUM_PORTS - 1) * NUM_CLASSES + 1;
+  endfunction
+
+  function automatic bit configure_cut_held_test();
+    cut_test = 0;
+    case (test_name.substr(0, test_name.len() - BUILD.len() - 2))
+      "reserve_cut_held_0": cut_value = 0;
+      "reserve_cut_held_10": cut_value = 10;
+      default: return 0;
+    endcase
+    cut_test = 1;
+    test_cycles = 4000;
+    pushout_enable_start = 0;
+    reserve_write_percent = 0;
+    load_percent = 100;
+    drain_percent = 0;
+    error_percent = 0;
+    multicast_percent = 0;
+    protected_percent = 0;
+    frame_cells_min = MAX_FRAME_CELLS;
+    frame_cells_max = MAX_FRAME_CELLS;
+    return 1;
+  endfunction
+
+  function automatic void shape_cut_held_frame(int port);
+    if (!cut_test) return;
+    port_class[port] = 0;
+    port_destinations[port] = 16'(1) << CUT_DESTINATION;
+    port_error_at[port] = -1;
+  endfunction
+
+  function automatic void reset_cut_held_test();
+    if (!cut_test) return;
+    cut_phase = CUT_SETTLE;
+    cut_round = 0;
+    cut_frame_id = -1;
+    cut_frames_whole = 0;
+    cut_frames_cut = 0;
+  endfunction
+
+  function automatic bit cut_port_offers(int port);
+    if (!cut_test) return 1;
+    if (port != CUT_PORT || port_id[port] != cut_frame_id) return 0;
+    if (cut_phase == CUT_HEAD) return port_sent[port] < cut_head_cells[cut_round%CUT_KINDS];
+    return cut_phase == CUT_REST;
+  endfunction
+
+  function automatic void drive_cut_held_test();
+    bit slot_idle = !slot_busy && !look_busy;
+    bit frame_ended = port_id[CUT_PORT] != cut_frame_id;
+    int target = cut_target_queue();
+    if (!cut_test || quiet || write_queue >= 0) return;
+    case (cut_phase)
+      CUT_SETTLE: begin
+        if (reserve[cut_idle_queue()] != CUT_IDLE_RESERVE) begin
+          write_queue = cut_idle_queue();
+          write_value = CUT_IDLE_RESERVE;
+        end else if (reserve[target] != CUT_RESERVE) begin
+          write_queue = target;
+          write_value = CUT_RESERVE;
+        end else if (slot_idle && free_cells == NUM_CELLS && release_pipe.size() == 0 &&
+                     replicator_fifo[0].size() == 0 && queue_list[target].size() == 0) begin
+          cut_frame_id = port_id[CUT_PORT];
+          cut_phase = CUT_HEAD;
+        end
+      end
+      CUT_HEAD: begin
+        if (slot_idle && port_sent[CUT_PORT] == cut_head_cells[cut_round%CUT_KINDS]) begin
+          cut_since = cycle;
+          cut_write_at = cycle + 1 + (cut_round * 37) % (CUT_CYCLES - 20);
+          cut_phase = CUT_WAIT;
+        end
+      end
+      CUT_WAIT: begin
+        if (cycle == cut_write_at) begin
+          write_queue = target;
+          write_value = cut_value;
+        end
+        if (cycle >= cut_since + CUT_CYCLES) cut_phase = CUT_REST;
+      end
+      CUT_REST: begin
+        if (frame_ended) begin
+          bit whole = frame_table.exists(cut_frame_id) &&
+              frame_table[cut_frame_id].cells == MAX_FRAME_CELLS;
+          cut_frames_whole += whole;
+          cut_frames_cut += !whole;
+          cut_phase = CUT_CLEAN;
+        end
+      end
+      // pause of port 2 released
+      CUT_CLEAN: begin
+        if (queue_list[target].size() > 0 && !head_stall[target]) dequeue_queue = target;
+        if (free_cells == NUM_CELLS && release_pipe.size() == 0 && queue_list[target].size() == 0
+            && replicator_fifo[0].size() == 0) begin
+          cut_round++;
+          cut_phase = CUT_SETTLE;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic string finish_cut_held_test(string kind);
+    if (kind != "reserve_cut_held_0" && kind != "reserve_cut_held_10") return "";
+    $display("  cut rounds %0d, frames whole %0d, frames cut %0d, exempt cells from free %0d",
+             cut_round, cut_frames_whole, cut_frames_cut, model.count_exempt_free);
+    if (model.count_cut != 0 || cut_frames_cut != 0) begin
+      fail("an admitted frame was cut in tail-drop mode");
+    end
+    if (cut_frames_whole < 2 * CUT_KINDS) return "every kind of round twice";
+    if (model.count_exempt_free == 0) return "exempt cell written from free below held";
     return "";
   endfunction
 

@@ -162,6 +162,7 @@ class mlw_admission_model #(
   bit cycle_cut;
   bit cycle_raise_used;
   bit cycle_kept_used;
+  bit cycle_exempt_free;
   bit cycle_shortfall_refused;
   bit cycle_stale_admitted;
   bit cycle_summed_raise_cut;
@@ -189,6 +190,7 @@ class mlw_admission_model #(
   int count_raise_writes;
   int count_raise_used;
   int count_kept_used;
+  int count_exempt_free;
   int count_shortfall_writes;
   int count_shortfall_refused;
   int count_shortfall_replaced;
@@ -438,6 +440,7 @@ class mlw_admission_model #(
     cycle_cut = 0;
     cycle_raise_used = 0;
     cycle_kept_used = 0;
+    cycle_exempt_free = 0;
     cycle_shortfall_refused = 0;
     cycle_stale_admitted = 0;
     cycle_summed_raise_cut = 0;
@@ -525,12 +528,17 @@ class mlw_admission_model #(
         expect_write = 1;
         charge_now = 1;
         cycle_owed_taken = !frame_exempt[port] && room_of(frame_charge_queue[port]) <= 0;
+      end else if (frame_exempt[port]) begin
+        // an exempt frame counted free for its whole rest, and no raise applies to it
+        expect_write = pushout_enable ? shared_free > 0 : free_cells > 0;
+        cycle_exempt_free = expect_write && !pushout_enable && free_cells + raise <= held_cells_now;
+        cycle_kept_used = expect_write && kept[port];
+        cycle_reserve_exhausted = 1;
       end else begin
         // a raise set by a RESERVE write in tail-drop mode stays available to frames in flight
         expect_write = free_cells + raise > held_cells_now;
         cycle_raise_used = expect_write && free_cells <= held_cells_now;
         cycle_summed_raise_cut = !expect_write && free_cells + raise_summed > held_cells_now;
-        cycle_kept_used = expect_write && kept[port];
         cycle_reserve_exhausted = frame_in_reserve[port];
       end
       cycle_cut = !expect_write;
@@ -634,6 +642,7 @@ class mlw_admission_model #(
         count_summed_raise_cut += cycle_summed_raise_cut;
         count_raise_used += cycle_raise_used;
         count_kept_used += cycle_kept_used;
+        count_exempt_free += cycle_exempt_free;
       end
     end
     if (!EXACT_VICTIM) begin
