@@ -98,10 +98,22 @@ The first cell is then decided as follows:
 * pushout enabled and outside reserve: written when shared free is above zero and either above H or
   ``key[Max] > 0``.
 
-A later cell is charged and written while the charge queue is below its reserve and free is above
-zero, and is otherwise written while ``free + raise > held_cells``, which is shared free above zero
-when no raise is kept. Error cells are dropped, release the
-port's frame and raise no drop statistic.
+A later cell is decided as follows:
+
+* a cell of a frame within reserve is charged and written while the charge queue is below its
+  reserve and free is above zero;
+* otherwise a cell of an exempt frame is written while free is above zero in tail-drop mode, and
+  while shared free is above zero in pushout mode;
+* any other cell is written while ``free + raise > held_cells``, which is shared free above zero
+  when no raise is kept.
+
+Error cells are dropped, release the port's frame and raise no drop statistic.
+
+An exempt frame stops being charged when a RESERVE write lowers its charge queue to the cells it
+has charged, or when frames that are not exempt have charged the reserve it was owed. Its exemption
+counted free for its whole rest, and new first cells still count that rest through ``owed_total``,
+``shared_rest`` and the shortfall. In tail-drop mode it therefore takes its uncharged cells from
+free and needs no shared free, which is zero whenever free is below ``held_cells``.
 
 In tail-drop mode shared free always covers ``shared_rest`` plus what frames that are not exempt
 have charged into reserve owed to exempt frames, so no admitted frame is cut. This is why the rest of
@@ -110,7 +122,7 @@ charged while ``used < reserve``, and those cells may be the ones an exempt fram
 was counting on. Taking ``32 - written`` alone fails in this case (V16, reserve 32, every frame 32
 cells). Frame A is exempt and frame B follows on the same queue. B is admitted at shared free 48
 and both write 16 cells, which uses up the reserve. Frame C then passes ``48 >= 32 + (32 - 16)``,
-but A, B and C still need 16, 16 and 32 shared cells.
+but A, B and C still need 16, 16 and 32 cells, 64 in all, against a shared free of 48.
 
 The tail-drop check is a compare of shared free with registered totals, and the exempt test is a
 compare of registered values in the column selected by the charge queue, so no sum over ports is
@@ -302,13 +314,14 @@ A write in tail-drop mode must not cut a frame already admitted. The engine keep
   cell was written in it, and clears when that frame ends. When the guard is empty the raises and
   the shortfalls are zero;
 * the raise of each queue in ``queue_raise_q`` and their sum in ``raise_q``. A write moves the
-  raise of its queue by the change of ``held_cells`` it causes and clamps it at zero. A later cell
-  that is not charged is written while ``free + raise > held_cells``, so a non-exempt frame in
-  flight still finds the shared cells it was admitted on;
+  raise of its queue by the change of ``held_cells`` it causes and clamps it at zero. The later
+  cells of a frame that is not exempt use the raise (see Slot decision), so such a frame in flight
+  still finds the shared cells it was admitted on;
 * the shortfall, ``max(0, owed - max(0, reserve - used))``, where owed is ``reserved_rest``. Each
   queue keeps its own value in ``queue_shortfall_q``, and the sum over the queues is kept as the
   running total ``shortfall_q``. It is added to the tail-drop need and to the exempt test, so new
-  frames leave those cells to the exempt frames that were owed them.
+  frames leave those cells to the exempt frames that were owed them. Those frames write the cells
+  uncharged, from free.
 
 A raise kept per queue follows the net change of held over the writes to that queue. Adding every
 increase, as we first did, turned writes of 0, 20, 0 and 20 into a raise of 40 while held had risen
@@ -434,8 +447,11 @@ The trigger is computed each cycle and registered with Max into the request flop
 
 ``enable && key[Max] > 0 && (shared_free + promised <= H || shared_entries + issued <= H_e)``
 
-where ``promised`` already includes the request accepted in the current cycle. The registered
-request is presented gated by the current pushout enable, so clearing the enable stops requests from
+where ``promised`` already includes the request accepted in the current cycle. ``shared_entries``
+are the shared entries as the shared-entry check of a first cell sees them. Held entries are taken
+as they were two cycles before, with the copies dropped in the two slots before added back and four
+entries added for the removals of those cycles. At rest the trigger therefore starts removals while shared
+entries are at most H_e + 4. The registered request is presented gated by the current pushout enable, so clearing the enable stops requests from
 the next cycle. A request decided on a queue that an earlier pushout has just emptied or made
 ineligible is cancelled by the queue manager, which re-checks every request.
 
@@ -577,6 +593,11 @@ reserve_cut_stale    as reserve_cut, with idle queues rewritten with their own v
 reserve_cut_free     as reserve_cut, with every drain taken from a queue that has a shortfall, so
                      free records lower shortfalls while exempt frames of other queues write cells
                      (V16 only, 200,000 cycles)
+reserve_cut_held_0   tail drop with an idle reserve of 4,000 (held above free), a maximum frame
+                     exempt on a reserve of 64 and held after 1, 3, 12 or 31 cells, that reserve
+                     written with 0 during the hold, and every later cell written uncharged from
+                     free (V16 and V8)
+reserve_cut_held_10  as reserve_cut_held_0, with the reserve written with 10 (V16 and V8)
 reserve_raise_repeat pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
                      and cells refused that a summed raise would write, with no frame admitted in
                      tail-drop mode cut (V16 and V8)
