@@ -280,12 +280,13 @@ cells and free is at least 32 cells plus the rest of a maximum frame for every f
 to the same queue. Exemption is decided at the first cell, in either mode.
 For a frame in flight that is not exempt, the rest of a maximum frame is 32 less the cells it has
 written plus the cells it has charged to a reserve, because those charged cells can no longer come
-from the reserve once it is used up. In tail-drop mode a cell after the first of an exempt frame
-that is not charged is written while free is above zero. Its exemption counted free for the whole
-rest of the frame, and the checks of later first cells still count that rest, through held, the
-rests of the frames in flight and the shortfall (see RESERVE writes). So no admitted frame is cut in
-tail-drop mode, and this holds across RESERVE writes as described below. In the small build a
-maximum frame is the whole buffer, so tail-drop mode admits only exempt frames there.
+from the reserve once it is used up. In tail-drop mode, when a cell after the first of an exempt
+frame is not charged, it is written while free is above zero. The exemption needed free to cover the
+whole rest of the frame, and later first cells keep that rest covered, because their checks count it
+in held, in the rests of the frames in flight or in the shortfall (see RESERVE writes). So no
+admitted frame is cut in tail-drop mode, and this holds across RESERVE writes as described below. In
+the small build a maximum frame is the whole buffer, so tail-drop mode admits only exempt frames
+there.
 
 Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
 takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank
@@ -308,16 +309,14 @@ when it is dropped. A write in tail-drop mode to queue q sets two amounts of q:
 * the raise of q. The write changes it by the change of held that the write causes, taken with
   used[q] less a free record's charge to q in the same cycle and before the cell decided in that
   cycle. The raise of q never falls below zero, and once it reaches 8,191 cells it stays there.
-  The raise is the sum of the raises of all queues. A cell after the first that is not charged and
-  not of an exempt frame is written while free is above held less the raise, in place of shared
-  free above zero. The cells that a raise moves into held therefore stay available to the frames in
-  flight. First cells never see the raise.
+  The raise is the sum of the raises of all queues. A cell after the first that is not charged,
+  other than one of an exempt frame in tail-drop mode (see Every cell), is written while free is
+  above held less the raise, in place of shared free above zero. The cells that a raise moves into
+  held therefore stay available to the frames in flight. First cells never see the raise.
 * the shortfall of q, ``max(0, owed[q] - max(0, reserve[q] - used[q]))``, with the new reserve and
   with owed and used as they are after the cycle of the write. Here owed[q] is the rest of a maximum
-  frame (32 less its written cells) of every exempt frame in flight charged to q. A write that
-  leaves ``reserve[q] - used[q]`` below owed[q] moves the owed cells that the reserve no longer
-  covers into the shortfall, and the exempt frames charged to q write them uncharged while free is
-  above zero, as stated under Every cell.
+  frame (32 less its written cells) of every exempt frame in flight charged to q. The exempt
+  frames charged to q write the cells of the shortfall of q uncharged (see Every cell).
 
 A later write to q in tail-drop mode replaces the shortfall of q, and a write to q in pushout mode
 sets it to zero. After every other cycle in which used[q] or owed[q] changes, the same expression is
