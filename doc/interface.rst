@@ -265,8 +265,10 @@ Every cell
 ~~~~~~~~~~
 
 A cell of a frame within reserve is charged and written while ``used`` of the charge queue is below
-its reserve and free is above zero. Any other cell is written when shared free is above zero and,
-for the first cell, one of these holds:
+its reserve and free is above zero. In tail-drop mode a frame that is not exempt is charged only
+while the charge queue's room (defined below) is above zero as well, so it never takes reserve that
+an exempt frame in flight is owed. Any other cell is written when shared free is above zero and, for
+the first cell, one of these holds:
 
 * with pushout enabled (pushout mode), shared free is above H or ``key[Max] > 0``;
 * with pushout disabled (tail-drop mode), shared free covers one maximum frame (32 cells) for the
@@ -277,16 +279,16 @@ within reserve is exempt from the shared-free check when its charge queue's room
 cells and free is at least 32 cells plus the rest of a maximum frame for every frame in flight
 (exempt or not, as defined below) plus the shortfall (see RESERVE writes). Room is
 ``reserve - used`` less the rest of a maximum frame for each exempt frame in flight that is charged
-to the same queue. Exemption is decided at the first cell, in either mode.
-For a frame in flight that is not exempt, the rest of a maximum frame is 32 less the cells it has
-written plus the cells it has charged to a reserve, because those charged cells can no longer come
-from the reserve once it is used up. In tail-drop mode, when a cell after the first of an exempt
-frame is not charged, it is written while free is above zero. The exemption needed free to cover the
-whole rest of the frame, and later first cells keep that rest covered, because their checks count it
-in held, in the rests of the frames in flight or in the shortfall (see RESERVE writes). So no
-admitted frame is cut in tail-drop mode, and this holds across RESERVE writes as described below. In
-the small build a maximum frame is the whole buffer, so tail-drop mode admits only exempt frames
-there.
+to the same queue. Exemption is decided at the first cell, in either mode. For a frame in flight
+that is not exempt, the rest of a maximum frame is 32 less the cells it has written plus the cells
+it has charged to a reserve. In tail-drop mode, when a cell after the first of an exempt frame is
+not charged, it is written while free is above zero, provided that the frame's first cell was
+decided in tail-drop mode and pushout has not been enabled in any cycle since. The exemption needed
+free to cover the whole rest of the frame, and while pushout stays disabled later first cells keep
+that rest covered, because their checks count it in held or in the shortfall (see RESERVE writes).
+So no admitted frame is cut in tail-drop mode, and this holds across RESERVE writes as described
+below. In the small build a maximum frame is the whole buffer, so tail-drop mode admits only exempt
+frames there.
 
 Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
 takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank
@@ -308,11 +310,15 @@ when it is dropped. A write in tail-drop mode to queue q sets two amounts of q:
 
 * the raise of q. The write changes it by the change of held that the write causes, taken with
   used[q] less a free record's charge to q in the same cycle and before the cell decided in that
-  cycle. The raise of q never falls below zero, and once it reaches 8,191 cells it stays there.
-  The raise is the sum of the raises of all queues. A cell after the first that is not charged,
-  other than one of an exempt frame in tail-drop mode (see Every cell), is written while free is
-  above held less the raise, in place of shared free above zero. The cells that a raise moves into
-  held therefore stay available to the frames in flight. First cells never see the raise.
+  cycle, plus the change of the shortfall of q that the write causes, with both shortfalls taken
+  with owed and used as they are after the cycle of the write. A write that moves owed cells out of
+  held into the shortfall therefore does not take them out of the raise, because the exempt frames
+  still write them from free. The raise of q never falls below zero, and once it reaches 8,191 cells
+  it stays there. The raise is the sum of the raises of all queues. A cell after the first that is
+  not charged is written while free is above held less the raise, in place of shared free above
+  zero, unless it is a cell of an exempt frame that Every cell lets write from free. The cells that
+  a raise moves into held therefore stay available to the frames in flight. First cells never see
+  the raise.
 * the shortfall of q, ``max(0, owed[q] - max(0, reserve[q] - used[q]))``, with the new reserve and
   with owed and used as they are after the cycle of the write. Here owed[q] is the rest of a maximum
   frame (32 less its written cells) of every exempt frame in flight charged to q. The exempt
