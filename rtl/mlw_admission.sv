@@ -147,6 +147,7 @@ module mlw_admission
   logic [NUM_QUEUES-1:0] queue_entry_within;
   logic [NUM_QUEUES-1:0] queue_open;
   logic [NUM_QUEUES-1:0] queue_room;
+  logic [NUM_QUEUES-1:0] queue_room_any;
 
   // POOLS
   count_t shared_free;
@@ -282,6 +283,7 @@ module mlw_admission
       .queue_entry_within                    (queue_entry_within),
       .queue_open                            (queue_open),
       .queue_room                            (queue_room),
+      .queue_room_any                        (queue_room_any),
       .buffer_free_cells                     (buffer_free_cells),
       .held_cells                            (held_cells),
       .shared_any                            (shared_any),
@@ -370,7 +372,8 @@ module mlw_admission
       .queue_entry_reserved(queue_entry_reserved),
       .queue_entry_within  (queue_entry_within),
       .queue_open          (queue_open),
-      .queue_room          (queue_room)
+      .queue_room          (queue_room),
+      .queue_room_any      (queue_room_any)
   );
 
   // RESERVE WRITES IN TAIL-DROP MODE

@@ -58,7 +58,8 @@ module mlw_admission_queues
     output logic [NUM_QUEUES-1:0] queue_entry_reserved,
     output logic [NUM_QUEUES-1:0] queue_entry_within,
     output logic [NUM_QUEUES-1:0] queue_open,
-    output logic [NUM_QUEUES-1:0] queue_room
+    output logic [NUM_QUEUES-1:0] queue_room,
+    output logic [NUM_QUEUES-1:0] queue_room_any  // room above zero
 );
 
   typedef logic [CLASS_INDEX_W-1:0] class_index_t;
@@ -117,10 +118,9 @@ module mlw_admission_queues
   // The tests of every queue are formed in parallel from flops, and the slot selects the bits of its
   // class. Selecting the counters first put the class decode ahead of the adders in the slot path.
   for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_test
-    logic [COUNT_W+1:0] room_needed;
+    logic [COUNT_W+1:0] room_taken;
 
-    assign room_needed = (COUNT_W + 2)'(used[queue]) + (COUNT_W + 2)'(reserved_rest[queue]) +
-        (COUNT_W + 2)'(MAX_FRAME_CELLS);
+    assign room_taken = (COUNT_W + 2)'(used[queue]) + (COUNT_W + 2)'(reserved_rest[queue]);
 
     assign queue_at_limit[queue] = !sum_negative(
         queue_length[queue], pending[queue], csr_class_limit[queue%NUM_CLASSES], 1'b1
@@ -132,7 +132,9 @@ module mlw_admission_queues
         queue_frames[queue], count_t'(pending_frames[queue]), csr_reserve[queue], 1'b0
     );
     assign queue_open[queue] = used[queue] < csr_reserve[queue];
-    assign queue_room[queue] = room_needed <= (COUNT_W + 2)'(csr_reserve[queue]);
+    assign queue_room[queue] = room_taken + (COUNT_W + 2)'(MAX_FRAME_CELLS) <=
+        (COUNT_W + 2)'(csr_reserve[queue]);
+    assign queue_room_any[queue] = room_taken < (COUNT_W + 2)'(csr_reserve[queue]);
   end
 
   // SLOT OUTCOME

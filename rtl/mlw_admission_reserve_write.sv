@@ -82,7 +82,7 @@ module mlw_admission_reserve_write
   endfunction
 
   logic [NUM_PORTS-1:0] guard_q;
-  held_t raise_q;  // sum of queue_raise_q
+  held_t raise_q;  // sum of queue_raise_q, less a queue whose write is being finished
   count_t [NUM_QUEUES-1:0] queue_raise_q;
   held_t shortfall_q;  // sum of queue_shortfall_q
   owed_t [NUM_QUEUES-1:0] queue_shortfall_q;
@@ -105,27 +105,54 @@ module mlw_admission_reserve_write
   assign guard_empty  = (guard_others == '0) && !guard_slot;
 
   // RAISE
-  // A write moves the raise of its queue by the change of held it causes, never below zero.
+  // A write moves the raise of its queue by the change of held it causes and by the change of the
+  // queue's shortfall. The held change is taken in the write's cycle. The shortfalls need used and
+  // owed as they stand after that cycle, so the move is finished one cycle later from registers and
+  // reaches the slot through the forward below. Until then raise_q leaves out the written queue.
   // A queue's raise that reaches all ones stays there until the guard clears, so the sum of all
   // queues fits HELD_W and never wraps.
-  count_t write_old_raise;
-  count_t write_new_raise;
-  logic [HELD_W+1:0] raise_moved;
+  typedef logic [HELD_W+1:0] move_t;
 
-  assign write_old_raise = queue_raise_q[write_queue];
-  assign raise_moved = (HELD_W + 2)'(write_old_raise) + (HELD_W + 2)'(write_unused_new) -
-      (HELD_W + 2)'(write_unused_old);
-  assign write_new_raise = (write_old_raise == '1) ? '1 : raise_moved[HELD_W+1] ? '0 :
-      (raise_moved > (HELD_W + 2)'({COUNT_W{1'b1}})) ? '1 : count_t'(raise_moved);
-  assign raise = raise_q;
+  logic   raise_pending_q;
+  logic   raise_stuck_q;  // the written queue's raise was all ones
+  move_t  raise_moved_q;  // old raise plus the change of held, not yet clamped
+  count_t write_old_raise;
+  move_t  held_moved;
+  owed_t  shortfall_add;  // new reserve
+  owed_t  shortfall_old_d1;
+  move_t  raise_settled;
+  count_t raise_new_d1;
+
+  assign write_old_raise = (raise_pending_q && write_queue_d1 == write_queue) ? raise_new_d1 :
+      queue_raise_q[write_queue];
+  assign held_moved = move_t'(write_old_raise) + move_t'(write_unused_new) -
+      move_t'(write_unused_old);
+
+  assign shortfall_old_d1 = shortfall_of(write_old_d1, write_used_d1_q, write_owed_d1_q);
+  assign raise_settled = raise_moved_q + move_t'(shortfall_add) - move_t'(shortfall_old_d1);
+  assign raise_new_d1 = raise_stuck_q ? '1 : raise_settled[HELD_W+1] ? '0 :
+      (raise_settled > move_t'({COUNT_W{1'b1}})) ? '1 : count_t'(raise_settled);
+  assign raise = raise_pending_q ? raise_q + held_t'(raise_new_d1) : raise_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raise_q <= '0;
-    end else if (guard_empty) begin
-      raise_q <= '0;
-    end else if (tail_write) begin
-      raise_q <= raise_q - held_t'(write_old_raise) + held_t'(write_new_raise);
+      raise_pending_q <= 1'b0;
+      raise_stuck_q <= 1'b0;
+      raise_moved_q <= '0;
+    end else begin
+      raise_pending_q <= tail_write && !guard_empty;
+      if (guard_empty) begin
+        raise_q <= '0;
+      end else if (tail_write) begin
+        raise_q <= raise - held_t'(write_old_raise);
+      end else begin
+        raise_q <= raise;
+      end
+      if (tail_write) begin
+        raise_stuck_q <= (write_old_raise == '1);
+        raise_moved_q <= held_moved;
+      end
     end
   end
 
@@ -135,8 +162,8 @@ module mlw_admission_reserve_write
         queue_raise_q[queue] <= '0;
       end else if (guard_empty) begin
         queue_raise_q[queue] <= '0;
-      end else if (tail_write && write_queue == queue_index_t'(queue)) begin
-        queue_raise_q[queue] <= write_new_raise;
+      end else if (raise_pending_q && write_queue_d1 == queue_index_t'(queue)) begin
+        queue_raise_q[queue] <= raise_new_d1;
       end
     end
   end
@@ -147,7 +174,6 @@ module mlw_admission_reserve_write
   // selected in the write's cycle instead, which keeps the queue decode out of the slot path.
   // A write in pushout mode clears the shortfall of its queue at once.
   logic  pushout_write;
-  owed_t shortfall_add;
   held_t shortfall;
   held_t shortfall_kept;
   owed_t write_old_shortfall;

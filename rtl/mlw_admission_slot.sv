@@ -33,6 +33,7 @@ module mlw_admission_slot
     input logic [NUM_QUEUES-1:0] queue_entry_within,
     input logic [NUM_QUEUES-1:0] queue_open,
     input logic [NUM_QUEUES-1:0] queue_room,
+    input logic [NUM_QUEUES-1:0] queue_room_any,
 
     // POOLS
     input count_t buffer_free_cells,
@@ -167,6 +168,7 @@ module mlw_admission_slot
   need_t shared_rest_q;
   owed_t owed_total_q;
   held_t tail_need_q;  // 32 + shared_rest + shortfall, less the written queue's old shortfall
+  logic [NUM_PORTS-1:0] tail_mode_q;  // frame decided with pushout disabled, and disabled since
 
   // SLOT
   slot_cell_t slot_cell;
@@ -183,6 +185,7 @@ module mlw_admission_slot
   logic [NUM_PORTS-1:0] entry_within;
   logic [NUM_PORTS-1:0] copy_open;
   logic [NUM_PORTS-1:0] copy_room;
+  logic [NUM_PORTS-1:0] copy_room_any;
   logic [NUM_PORTS-1:0] candidate;
   logic [NUM_PORTS-1:0] outside;
   logic [NUM_PORTS-1:0] refused;
@@ -192,6 +195,7 @@ module mlw_admission_slot
   logic in_reserve_first;
   queue_index_t charge_first;
   logic exempt_first;
+  logic room_any_first;
   logic [PORT_INDEX_W-1:0] charge_port;
   held_t tail_need;
   logic [HELD_W:0] held_need;
@@ -268,6 +272,7 @@ module mlw_admission_slot
       entry_within[port] = |(queue_entry_within[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
       copy_open[port] = |(queue_open[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
       copy_room[port] = |(queue_room[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
+      copy_room_any[port] = |(queue_room_any[port*NUM_CLASSES+:NUM_CLASSES] & class_select);
     end
   end
 
@@ -325,8 +330,9 @@ module mlw_admission_slot
       end
       charge_port[bit_index] = |(charge_select & ports_with_bit);
     end
-    charge_first = queue_of(int'(charge_port), cell_class);
-    exempt_first = in_reserve_first && ((charge_select & copy_room) != '0) && reserves_backed;
+    charge_first   = queue_of(int'(charge_port), cell_class);
+    exempt_first   = in_reserve_first && ((charge_select & copy_room) != '0) && reserves_backed;
+    room_any_first = (charge_select & copy_room_any) != '0;
   end
 
   // TAIL-DROP ROOM
@@ -345,6 +351,15 @@ module mlw_admission_slot
   )};
 
   // WRITE OR DROP
+  // In tail-drop mode a frame that is not exempt charges only while its queue has room left, so it
+  // never takes reserve that an exempt frame in flight is still owed.
+  logic later_open;
+  logic later_tail_free;
+
+  assign later_open = (csr_pushout_enable || slot_frame.exempt) ?
+      queue_open[slot_frame.charge_queue] : queue_room_any[slot_frame.charge_queue];
+  assign later_tail_free = slot_frame.exempt && tail_mode_q[slot_port] && !csr_pushout_enable;
+
   always_comb begin
     decide_write = 1'b0;
     charge_now   = 1'b0;
@@ -358,18 +373,18 @@ module mlw_admission_slot
         charge_now   = free_any;
       end else if (!csr_pushout_enable) begin
         decide_write = tail_room;
-        charge_now   = tail_room && in_reserve_first;
+        charge_now   = tail_room && in_reserve_first && room_any_first;
       end else if (shared_any) begin
         decide_write = shared_above_headroom || max_key_positive;
       end
     end else if (slot_frame.active) begin
-      if (slot_frame.in_reserve && queue_open[slot_frame.charge_queue] && free_any) begin
+      if (slot_frame.in_reserve && later_open && free_any) begin
         decide_write = 1'b1;
         charge_now   = 1'b1;
-      end else if (slot_frame.exempt) begin
-        // An exempt frame that can no longer charge its queue is written from free in tail-drop
-        // mode, because its exemption counted free for its whole rest. The raise is not for it.
-        decide_write = csr_pushout_enable ? shared_any : free_any;
+      end else if (later_tail_free) begin
+        // The exemption counted free for the whole rest of the frame, and every first cell since
+        // has kept that rest covered, as long as pushout stayed disabled.
+        decide_write = free_any;
       end else begin
         decide_write = raised_room;
       end
@@ -460,6 +475,18 @@ module mlw_admission_slot
       end
     end else if (frame_released) begin
       frame_q[slot_port].active <= 1'b0;
+    end
+  end
+
+  // Pushout enabled in any cycle clears every port, so the prepared copy of the frame state does not
+  // carry this flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_mode_q <= '0;
+    end else if (csr_pushout_enable) begin
+      tail_mode_q <= '0;
+    end else if (first_written) begin
+      tail_mode_q[slot_port] <= 1'b1;
     end
   end
 
