@@ -925,6 +925,8 @@ module mlw_admission_env
     compare("held cells", int'(admission_csr_held_cells), model.expect_held_cells);
     compare("held entries", int'(admission_csr_held_entries), model.expect_held_entries);
     compare("max queue", int'(admission_csr_max_queue), model.expect_max_queue);
+    // the raise is internal, and a wrong one shows at the ports only where it cuts a frame
+    compare("raise", int'(u_dut.reserve_raise), model.raise);
     compare("max key", int'(admission_csr_max_key), model.expect_max_key);
     compare("pushout valid", int'(admission_queue_pushout_valid), int'(model.expect_pushout_valid));
     if (model.expect_pushout_valid) begin
@@ -1064,8 +1066,8 @@ module mlw_admission_env
     $display("  max by append %0d removal %0d runner %0d scan %0d, runner changes %0d,",
              model.count_max_by_append, model.count_max_by_removal, model.count_max_by_runner,
              model.count_max_by_scan, model.count_runner_changes);
-    $display("  rewrites %0d, stable checks %0d, owed reserve taken %0d", same_cycle_rewrites,
-             stable_checks, model.count_owed_taken);
+    $display("  rewrites %0d, stable checks %0d, owed reserve taken %0d kept %0d",
+             same_cycle_rewrites, stable_checks, model.count_owed_taken, model.count_owed_kept);
     $display("  raises in flight %0d, cells from a raise %0d, shortfalls %0d, refused by one %0d,",
              model.count_raise_writes, model.count_raise_used, model.count_shortfall_writes,
              model.count_shortfall_refused);
@@ -1091,9 +1093,10 @@ module mlw_admission_env
       end
       "tail_drop", "tail_drop_reserve", "tail_drop_full": begin
         if (model.count_tail_refused == 0) missing = "tail-drop refusal";
-        if (kind == "tail_drop_full" && model.count_owed_taken == 0) begin
-          missing = "reserve owed to an exempt frame taken by another frame";
+        if (kind == "tail_drop_full" && model.count_owed_kept == 0) begin
+          missing = "reserve owed to an exempt frame kept from another frame";
         end
+        if (model.count_owed_taken != 0) fail("reserve owed to an exempt frame was taken");
         if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
       end
       "pushout": begin

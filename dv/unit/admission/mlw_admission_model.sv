@@ -159,6 +159,7 @@ class mlw_admission_model #(
   bit cycle_first_refused_shared;
   bit cycle_reserve_exhausted;
   bit cycle_owed_taken;
+  bit cycle_owed_kept;
   bit cycle_cut;
   bit cycle_raise_used;
   bit cycle_kept_used;
@@ -176,6 +177,7 @@ class mlw_admission_model #(
   int count_charged_cells;
   int count_reserve_exhausted;
   int count_owed_taken;
+  int count_owed_kept;
   int count_cut;
   int count_issued;
   int count_done;
@@ -437,6 +439,7 @@ class mlw_admission_model #(
     cycle_first_refused_shared = 0;
     cycle_reserve_exhausted = 0;
     cycle_owed_taken = 0;
+    cycle_owed_kept = 0;
     cycle_cut = 0;
     cycle_raise_used = 0;
     cycle_kept_used = 0;
@@ -514,7 +517,9 @@ class mlw_admission_model #(
           if (frame_active[other] && !frame_exempt[other]) need += rest_of(other);
         end
         expect_write = shared_free > 0 && shared_free >= need + shortfall_now;
-        charge_now = expect_write && in_reserve_first;
+        // a frame that is not exempt never takes reserve owed to exempt frames
+        charge_now = expect_write && in_reserve_first && room_of(charge_first) > 0;
+        cycle_owed_kept = expect_write && in_reserve_first && !charge_now;
         cycle_tail_refused = !expect_write;
         cycle_shortfall_refused = !expect_write && shared_free > 0 && shared_free >= need;
         cycle_stale_admitted = expect_write && shared_free < need + shortfall_written_now;
@@ -523,16 +528,17 @@ class mlw_admission_model #(
       end
       cycle_first_refused_shared = !expect_write && accepted != 0;
     end else if (frame_active[port]) begin
-      if (frame_in_reserve[port] && used[frame_charge_queue[port]] <
-          reserve[frame_charge_queue[port]] && free_cells > 0) begin
+      int queue = frame_charge_queue[port];
+      bit open = used[queue] < reserve[queue];
+      bit room_left = pushout_enable || frame_exempt[port] || room_of(queue) > 0;
+      if (frame_in_reserve[port] && open && room_left && free_cells > 0) begin
         expect_write = 1;
         charge_now = 1;
-        cycle_owed_taken = !frame_exempt[port] && room_of(frame_charge_queue[port]) <= 0;
-      end else if (frame_exempt[port]) begin
-        // an exempt frame counted free for its whole rest, and no raise applies to it
-        expect_write = pushout_enable ? shared_free > 0 : free_cells > 0;
-        cycle_exempt_free = expect_write && !pushout_enable && free_cells + raise <= held_cells_now;
-        cycle_kept_used = expect_write && kept[port];
+        cycle_owed_taken = !frame_exempt[port] && room_of(queue) <= 0;
+      end else if (frame_exempt[port] && frame_tail[port] && !pushout_enable) begin
+        // the exemption counted free for the whole rest, kept covered while pushout stays off
+        expect_write = free_cells > 0;
+        cycle_exempt_free = expect_write && free_cells + raise <= held_cells_now;
         cycle_reserve_exhausted = 1;
       end else begin
         // a raise set by a RESERVE write in tail-drop mode stays available to frames in flight
@@ -540,7 +546,9 @@ class mlw_admission_model #(
         cycle_raise_used = expect_write && free_cells <= held_cells_now;
         cycle_summed_raise_cut = !expect_write && free_cells + raise_summed > held_cells_now;
         cycle_reserve_exhausted = frame_in_reserve[port];
+        cycle_owed_kept = expect_write && frame_in_reserve[port] && open && free_cells > 0;
       end
+      cycle_kept_used = expect_write && !charge_now && frame_exempt[port] && kept[port];
       cycle_cut = !expect_write;
     end
 
@@ -580,9 +588,12 @@ class mlw_admission_model #(
 
   // Shortfall of a queue from the state after the edge
   function int shortfall_of(int queue);
+    return shortfall_with(queue, (reserve_write_valid && reserve_write_queue == queue) ?
+                          reserve_write_value : reserve[queue]);
+  endfunction
+
+  function int shortfall_with(int queue, int reserve_after);
     int owed = 0;
-    int reserve_after = (reserve_write_valid && reserve_write_queue == queue) ?
-        reserve_write_value : reserve[queue];
     for (int other = 0; other < NUM_PORTS; other++) begin
       if (frame_active[other] && frame_exempt[other] && frame_charge_queue[other] == queue) begin
         owed += rest_of(other);
@@ -631,12 +642,14 @@ class mlw_admission_model #(
         count_refused_fifo += cycle_refused_fifo;
         count_refused_entries += cycle_refused_entries;
         count_tail_refused += cycle_tail_refused;
+        count_owed_kept += cycle_owed_kept;
         count_first_refused_shared += cycle_first_refused_shared;
         count_shortfall_refused += cycle_shortfall_refused;
         count_stale_admitted += cycle_stale_admitted;
       end else begin
         count_reserve_exhausted += cycle_reserve_exhausted && expect_write;
         count_owed_taken += cycle_owed_taken && expect_write;
+        count_owed_kept += cycle_owed_kept;
         count_cut += cycle_cut;
         count_cut_tail += cycle_cut && frame_tail[port];
         count_summed_raise_cut += cycle_summed_raise_cut;
@@ -735,9 +748,12 @@ class mlw_admission_model #(
       end
       // The raise of the written queue moves by the change of held, and stays at zero or above.
       // One that reaches COUNT_MAX is kept there.
+      // The shortfall part of the move takes used and owed after the edge, under both reserves.
       if (tail_write && raise_of[reserve_write_queue] < COUNT_MAX) begin
         int queue = reserve_write_queue;
-        int updated = positive(raise_of[queue] + raise_change);
+        int updated = positive(raise_of[queue] + raise_change +
+                               shortfall_with(queue, reserve_write_value) -
+                               shortfall_with(queue, reserve[queue]));
         count_raise_lowered += updated < raise_of[queue];
         raise_of[queue] = (updated > COUNT_MAX) ? COUNT_MAX : updated;
       end
