@@ -120,8 +120,6 @@ module mlw_admission
   count_t free_reserve;
   count_t write_reserve;
   amount_t write_used_mid;
-  held_t write_unused_old;
-  held_t write_unused_new;
   amount_t release_used;
   count_t release_reserve;
   logic [DEMAND_W-1:0] demand_q;
@@ -249,8 +247,6 @@ module mlw_admission
       .free_reserve         (free_reserve),
       .write_reserve        (write_reserve),
       .write_used_mid       (write_used_mid),
-      .write_unused_old     (write_unused_old),
-      .write_unused_new     (write_unused_new),
       .release_used         (release_used),
       .release_reserve      (release_reserve),
       .held_cells           (held_cells),
@@ -441,8 +437,6 @@ module mlw_admission
       .write_reserve   (write_reserve),
       .write_used_after(write_used_after),
       .write_owed_after(write_owed_after),
-      .write_unused_old(write_unused_old),
-      .write_unused_new(write_unused_new),
       .free_change     (free_change),
       .free_queue      (free_queue),
       .free_reserve    (free_reserve),

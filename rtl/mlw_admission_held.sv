@@ -35,8 +35,6 @@ module mlw_admission_held
     output count_t free_reserve,
     output count_t write_reserve,
     output logic [COUNT_W:0] write_used_mid,
-    output logic [HELD_W-1:0] write_unused_old,
-    output logic [HELD_W-1:0] write_unused_new,
     output logic [COUNT_W:0] release_used,
     output count_t release_reserve,
 
@@ -88,9 +86,11 @@ module mlw_admission_held
   assign write_reserve = csr_reserve[write_queue];
   assign write_used_mid = {1'b0, write_used} -
       ((free_queue == write_queue) ? amount_t'(cells_freed) : '0);
-  assign write_unused_old = unused_reserve(write_reserve, write_used_mid);
-  assign write_unused_new = unused_reserve(write_value, write_used_mid);
-  assign write_delta = reserve_write ? write_unused_new - write_unused_old : '0;
+  assign write_delta = reserve_write ? unused_reserve(
+      write_value, write_used_mid
+  ) - unused_reserve(
+      write_reserve, write_used_mid
+  ) : '0;
 
   assign release_used = {1'b0, used[slot_charge_queue]} -
       ((free_queue == slot_charge_queue) ? amount_t'(cells_freed) : '0);

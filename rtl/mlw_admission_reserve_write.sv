@@ -20,8 +20,6 @@ module mlw_admission_reserve_write
     input count_t write_reserve,  // value before the write
     input logic [COUNT_W:0] write_used_after,
     input logic [OWED_W-1:0] write_owed_after,
-    input logic [HELD_W-1:0] write_unused_old,
-    input logic [HELD_W-1:0] write_unused_new,
 
     // USED OR OWED CHANGED IN THIS CYCLE
     input logic free_change,
@@ -75,6 +73,13 @@ module mlw_admission_reserve_write
     owed_t drop;
   } lowered_t;
 
+  // Held plus shortfall of one queue, max(reserve - used, owed, 0)
+  function automatic amount_t cover_of(count_t reserve, amount_t used, owed_t owed);
+    amount_t unused;
+    unused = ({1'b0, reserve} > used) ? {1'b0, reserve} - used : '0;
+    return ((COUNT_W + 1)'(owed) > unused) ? (COUNT_W + 1)'(owed) : unused;
+  endfunction
+
   function automatic owed_t shortfall_of(count_t reserve, amount_t used, owed_t owed);
     amount_t unused;
     unused = ({1'b0, reserve} > used) ? {1'b0, reserve} - used : '0;
@@ -105,31 +110,30 @@ module mlw_admission_reserve_write
   assign guard_empty  = (guard_others == '0) && !guard_slot;
 
   // RAISE
-  // A write moves the raise of its queue by the change of held it causes and by the change of the
-  // queue's shortfall. The held change is taken in the write's cycle. The shortfalls need used and
-  // owed as they stand after that cycle, so the move is finished one cycle later from registers and
-  // reaches the slot through the forward below. Until then raise_q leaves out the written queue.
+  // A write moves the raise of its queue by the change of held plus shortfall that the new reserve
+  // makes, with used and owed as they stand after the write's cycle. The move is therefore
+  // finished one cycle later from registers and reaches the slot through the forward below. Until
+  // then raise_q leaves out the written queue.
   // A queue's raise that reaches all ones stays there until the guard clears, so the sum of all
   // queues fits HELD_W and never wraps.
   typedef logic [HELD_W+1:0] move_t;
 
   logic   raise_pending_q;
   logic   raise_stuck_q;  // the written queue's raise was all ones
-  move_t  raise_moved_q;  // old raise plus the change of held, not yet clamped
+  count_t raise_old_q;
   count_t write_old_raise;
-  move_t  held_moved;
   owed_t  shortfall_add;  // new reserve
-  owed_t  shortfall_old_d1;
   move_t  raise_settled;
   count_t raise_new_d1;
 
   assign write_old_raise = (raise_pending_q && write_queue_d1 == write_queue) ? raise_new_d1 :
       queue_raise_q[write_queue];
-  assign held_moved = move_t'(write_old_raise) + move_t'(write_unused_new) -
-      move_t'(write_unused_old);
 
-  assign shortfall_old_d1 = shortfall_of(write_old_d1, write_used_d1_q, write_owed_d1_q);
-  assign raise_settled = raise_moved_q + move_t'(shortfall_add) - move_t'(shortfall_old_d1);
+  assign raise_settled = move_t'(raise_old_q) + move_t'(cover_of(
+      write_value_d1, write_used_d1_q, write_owed_d1_q
+  )) - move_t'(cover_of(
+      write_old_d1, write_used_d1_q, write_owed_d1_q
+  ));
   assign raise_new_d1 = raise_stuck_q ? '1 : raise_settled[HELD_W+1] ? '0 :
       (raise_settled > move_t'({COUNT_W{1'b1}})) ? '1 : count_t'(raise_settled);
   assign raise = raise_pending_q ? raise_q + held_t'(raise_new_d1) : raise_q;
@@ -139,7 +143,7 @@ module mlw_admission_reserve_write
       raise_q <= '0;
       raise_pending_q <= 1'b0;
       raise_stuck_q <= 1'b0;
-      raise_moved_q <= '0;
+      raise_old_q <= '0;
     end else begin
       raise_pending_q <= tail_write && !guard_empty;
       if (guard_empty) begin
@@ -151,7 +155,7 @@ module mlw_admission_reserve_write
       end
       if (tail_write) begin
         raise_stuck_q <= (write_old_raise == '1);
-        raise_moved_q <= held_moved;
+        raise_old_q   <= write_old_raise;
       end
     end
   end

@@ -336,11 +336,25 @@ module mlw_admission_slot
   end
 
   // TAIL-DROP ROOM
+  // An exempt frame that has seen pushout enabled takes its uncharged cells from shared free, and
+  // neither held nor the shortfall counts them, so first cells count every exempt rest meanwhile.
+  logic  loose_any;
+  held_t loose_need;
+
+  always_comb begin
+    loose_any = 1'b0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      loose_any |= frame_q[port].active && frame_q[port].exempt && !tail_mode_q[port];
+    end
+  end
+
+  assign loose_need = loose_any ? HELD_W'(owed_total_q) : '0;
+
   // The need is kept in a register, and in the cycle after a RESERVE write only the written
   // queue's new shortfall is added to it. It needs no saturation, because no queue's shortfall
   // exceeds the rests of NUM_PORTS frames.
   assign tail_need = tail_need_q + shortfall_add_d1;
-  assign held_need = {1'b0, held_cells} + {1'b0, tail_need};
+  assign held_need = {1'b0, held_cells} + {1'b0, tail_need} + {1'b0, loose_need};
   assign tail_room = {1'b0, HELD_W'(buffer_free_cells)} >= held_need;
 
   // A frame is exempt only while free covers a maximum frame and what every frame in flight may
