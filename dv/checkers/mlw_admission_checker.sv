@@ -76,7 +76,14 @@ module mlw_admission_checker
     input logic [HELD_W-1:0] tail_need,
     input logic prepared_exact,
     input logic tail_write,
-    input logic [NUM_PORTS-1:0] guard_q
+    input logic [NUM_PORTS-1:0] guard_q,
+    input logic [HELD_W-1:0] raise_q,
+    input count_t [NUM_QUEUES-1:0] queue_raise_q,
+    input logic raise_pending_q,
+    input logic cell_charged,
+    input logic charge_exempt,
+    input logic [QUEUE_INDEX_W-1:0] charge_queue,
+    input logic [NUM_PORTS-1:0] tail_mode_q
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -366,6 +373,35 @@ module mlw_admission_checker
         !ingress_admission_cell_s1.error && tail_drop_frame[slot_port] && !csr_pushout_enable |->
         admission_ingress_write_s1);
 
+  // The flag that lets an exempt frame write from free follows the same tracking.
+  a_tail_mode_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((tail_mode_q ^ tail_drop_frame) & frame_open) == '0);
+
+  // ROOM OF THE CHARGE QUEUE
+  // In tail-drop mode a frame that is not exempt never charges reserve owed to exempt frames.
+  a_charge_within_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cell_charged && !charge_exempt && !csr_pushout_enable |->
+        int'(used[charge_queue]) + int'(reserved_rest[charge_queue]) <
+        int'(csr_reserve[charge_queue]));
+
+  // RAISE
+  // While a write's raise is being finished, the running total leaves out the written queue.
+  int unsigned raise_sum;
+
+  always_comb begin
+    raise_sum = 0;
+    for (int unsigned queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (!(raise_pending_q && queue == int'(write_queue_d1))) begin
+        raise_sum += int'(queue_raise_q[queue]);
+      end
+    end
+  end
+
+  a_raise_total :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(raise_q) == raise_sum);
+
   // GUARD OF RESERVE WRITES
   // After a RESERVE write in tail-drop mode the guard holds every port with a frame in flight, and
   // it never holds a port whose frame has ended.
@@ -486,5 +522,12 @@ bind mlw_admission mlw_admission_checker #(
     .tail_need                     (u_slot.tail_need),
     .prepared_exact                (u_slot.prepared_exact),
     .tail_write                    (tail_write),
-    .guard_q                       (u_reserve_write.guard_q)
+    .guard_q                       (u_reserve_write.guard_q),
+    .raise_q                       (u_reserve_write.raise_q),
+    .queue_raise_q                 (u_reserve_write.queue_raise_q),
+    .raise_pending_q               (u_reserve_write.raise_pending_q),
+    .cell_charged                  (cell_charged),
+    .charge_exempt                 (u_slot.frame_exempt),
+    .charge_queue                  (frame_charge_queue),
+    .tail_mode_q                   (u_slot.tail_mode_q)
 );
