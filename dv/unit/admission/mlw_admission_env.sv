@@ -475,7 +475,7 @@ module mlw_admission_env
       end
       default: begin
         if (!configure_shortfall_test() && !configure_held_frame_test() &&
-            !configure_cut_held_test()) begin
+            !configure_cut_held_test() && !configure_script_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -526,6 +526,7 @@ module mlw_admission_env
     end
     shape_held_frame(port);
     shape_cut_held_frame(port);
+    shape_script_frame(port);
   endfunction
 
   function automatic void reset_surroundings();
@@ -571,6 +572,7 @@ module mlw_admission_env
     end
     reset_held_frame_test();
     reset_cut_held_test();
+    reset_script_test();
     dequeue_response_queue = -1;
     // Frames already queued at the start, admitted outside any reserve
     while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
@@ -638,7 +640,7 @@ module mlw_admission_env
       for (int offset = 0; offset < NUM_PORTS; offset++) begin
         int port = (round_robin + offset) % NUM_PORTS;
         if (!look_busy && !(slot_busy && port == slot_port) && chance(load_percent) &&
-            held_port_offers(port) && cut_port_offers(port)) begin
+            held_port_offers(port) && cut_port_offers(port) && script_port_offers(port)) begin
           look_busy   = 1;
           look_port   = port;
           round_robin = (port + 1) % NUM_PORTS;
@@ -737,8 +739,9 @@ module mlw_admission_env
     end
 
     // configuration, sometimes on a queue that changes in the same cycle
+    // no write is taken while the engine is in reset
     write_queue = -1;
-    if (configure_queue.size() > 0) begin
+    if (configure_queue.size() > 0 && rst_n) begin
       write_queue = configure_queue.pop_front();
       write_value = configure_value.pop_front();
     end else if (!quiet && chance(reserve_write_percent)) begin
@@ -776,6 +779,7 @@ module mlw_admission_env
     drive_held_frame_test();
     drive_cut_held_test();
     drive_cut_free_test();
+    drive_script_test();
     csr_admission_reserve_valid = write_queue >= 0;
     csr_admission_reserve_queue = queue_id_t'((write_queue >= 0) ? write_queue : 0);
     csr_admission_reserve_value = count_t'((write_queue >= 0) ? write_value : 0);
@@ -1155,6 +1159,7 @@ module mlw_admission_env
         if (missing == "") missing = finish_held_frame_test(kind);
         if (missing == "") missing = finish_cut_held_test(kind);
         if (missing == "") missing = finish_cut_free_test(kind);
+        if (missing == "") missing = finish_script_test(kind);
       end
     endcase
     if (missing != "") fail({"not reached: ", missing});
@@ -1602,6 +1607,280 @@ module mlw_admission_env
     if (model.count_shortfall_writes == 0) return "reserve cut below an owed rest";
     if (short_queue_frees == 0) return "charged free of a queue with a shortfall";
     if (model.count_shortfall_lowered == 0) return "shortfall lowered between writes";
+    return "";
+  endfunction
+
+  // SCRIPTED CASES
+  // Maximum class-0 frames in tail-drop mode, sent, held and resumed in a fixed order with RESERVE
+  // writes and mode changes between them. The buffer starts at an exact free count, filled with
+  // protected-class frames so that no key is above zero, and nothing drains. Each step waits for
+  // the slot to empty and is followed by a few idle cycles. The fill is placed once the protected
+  // reserves are written, because held entries are counted from an empty buffer at reset.
+  localparam int SCRIPT_GAP = 3;
+
+  typedef enum int {
+    SCRIPT_SEND,
+    SCRIPT_WRITE,
+    SCRIPT_MODE
+  } script_kind_t;
+
+  typedef struct {
+    script_kind_t kind;
+    int port;
+    int queue;
+    int amount;  // cells sent of the frame, RESERVE value or pushout enable
+  } script_step_t;
+
+  typedef enum int {
+    FRAME_OPEN,
+    FRAME_WHOLE,
+    FRAME_REFUSED,
+    FRAME_CUT
+  } script_outcome_t;
+
+  bit script_test = 0;
+  script_step_t script_steps[$];
+  int script_destination[NUM_PORTS];  // -1: port not in the case
+  bit script_whole[NUM_PORTS];  // frame that must be written whole
+  int script_free;
+  int script_configure_queue[$];
+  int script_configure_value[$];
+  bit script_armed;
+  int script_step;
+  int script_resume;
+  int script_frame_id[NUM_PORTS];
+  int script_allowed[NUM_PORTS];
+  int script_sent[NUM_PORTS];
+  script_outcome_t script_outcome[NUM_PORTS];
+
+  function automatic void script_send(int port, int cells);
+    script_steps.push_back('{kind: SCRIPT_SEND, port: port, queue: 0, amount: cells});
+  endfunction
+
+  function automatic void script_write(int queue, int value);
+    script_steps.push_back('{kind: SCRIPT_WRITE, port: 0, queue: queue, amount: value});
+  endfunction
+
+  function automatic void script_mode(bit enable);
+    script_steps.push_back('{kind: SCRIPT_MODE, port: 0, queue: 0, amount: int'(enable)});
+  endfunction
+
+  function automatic void script_frame(int port, int destination, bit whole);
+    script_destination[port] = destination;
+    script_whole[port] = whole;
+  endfunction
+
+  function automatic void script_configure(int queue, int value);
+    script_configure_queue.push_back(queue);
+    script_configure_value.push_back(value);
+  endfunction
+
+  // Queue (2, 0) takes the frames under test, and an idle queue on the last port holds most of
+  // the buffer where a case needs held just below free.
+  function automatic bit configure_script_test();
+    int target = 2 * NUM_CLASSES;
+    int idle = (NUM_PORTS - 1) * NUM_CLASSES + 1;
+    string kind = test_name.substr(0, test_name.len() - BUILD.len() - 2);
+    script_steps.delete();
+    script_configure_queue.delete();
+    script_configure_value.delete();
+    foreach (script_destination[port]) script_destination[port] = -1;
+    foreach (script_whole[port]) script_whole[port] = 0;
+    script_free = NUM_CELLS;
+    case (kind)
+      // A frame within reserve that is not exempt charges only the room left beside an exempt
+      // frame, so a later frame outside reserve is refused rather than a cut of the exempt frame.
+      "reserve_owed_kept": begin
+        protected_reserve = 0;
+        script_free = 120;
+        script_configure(target, 40);
+        script_configure(6 * NUM_CLASSES, 40);
+        script_frame(0, 6, 1);
+        script_frame(1, 2, 1);
+        script_frame(3, 2, 1);
+        script_frame(4, 5, 0);
+        script_send(0, 1);
+        script_send(1, 3);
+        script_send(3, MAX_FRAME_CELLS);
+        script_send(4, MAX_FRAME_CELLS);
+        script_send(1, MAX_FRAME_CELLS);
+        script_send(0, MAX_FRAME_CELLS);
+      end
+      // A raise, an exempt frame admitted on the raised room, and the raise written back while a
+      // frame outside reserve still needs it
+      "reserve_raise_lowered", "reserve_raise_lowered_32", "reserve_raise_lowered_twice": begin
+        script_configure(idle, NUM_CELLS - 32 - NUM_PORTS * protected_reserve);
+        script_frame(3, 4, 1);
+        script_frame(1, 2, 1);
+        script_send(3, 22);
+        script_write(target, (kind == "reserve_raise_lowered_32") ? 32 : 40);
+        script_send(1, 3);
+        if (kind == "reserve_raise_lowered_twice") begin
+          script_write(target, 20);
+          script_send(1, 8);
+        end
+        script_write(target, 0);
+        script_send(1, MAX_FRAME_CELLS);
+        script_send(3, MAX_FRAME_CELLS);
+      end
+      // A lowering in pushout mode leaves the exempt frame's uncovered cells to the raise rule, so
+      // the frames admitted after it keep their cells.
+      "reserve_pushout_write": begin
+        protected_reserve = 0;
+        script_free = 83;
+        script_configure(target, 40);
+        script_configure(6 * NUM_CLASSES, 40);
+        script_frame(1, 2, 0);
+        script_frame(0, 6, 1);
+        script_frame(4, 5, 1);
+        script_send(1, 3);
+        script_mode(1);
+        script_write(target, 0);
+        script_mode(0);
+        script_send(0, 1);
+        script_send(4, MAX_FRAME_CELLS);
+        script_send(1, MAX_FRAME_CELLS);
+        script_send(0, MAX_FRAME_CELLS);
+      end
+      default: return 0;
+    endcase
+    script_test = 1;
+    test_cycles = 1500;
+    pushout_enable_start = 0;
+    reserve_write_percent = 0;
+    load_percent = 100;
+    drain_percent = 0;
+    error_percent = 0;
+    multicast_percent = 0;
+    protected_percent = 0;
+    frame_cells_min = MAX_FRAME_CELLS;
+    frame_cells_max = MAX_FRAME_CELLS;
+    return 1;
+  endfunction
+
+  function automatic void shape_script_frame(int port);
+    if (!script_test) return;
+    port_class[port] = 0;
+    port_destinations[port] = 16'(1) << ((script_destination[port] < 0) ? 0 :
+                                         script_destination[port]);
+    port_error_at[port] = -1;
+  endfunction
+
+  function automatic void reset_script_test();
+    if (!script_test) return;
+    foreach (script_configure_queue[index]) begin
+      configure_queue.push_back(script_configure_queue[index]);
+      configure_value.push_back(script_configure_value[index]);
+    end
+    script_armed = 0;
+    script_step = 0;
+    script_resume = 0;
+    foreach (script_allowed[port]) begin
+      script_allowed[port] = 0;
+      script_sent[port] = 0;
+      script_outcome[port] = FRAME_OPEN;
+    end
+  endfunction
+
+  function automatic void fill_script_buffer();
+    int fill_port = 0;
+    while (free_cells > script_free) begin
+      int cells = (free_cells - script_free < MAX_FRAME_CELLS) ? free_cells - script_free :
+          MAX_FRAME_CELLS;
+      int queue = fill_port * NUM_CLASSES + PROTECTED;
+      int id = take_frame_id();
+      frame_table[id] = '{
+          cells: cells,
+          planned: 1,
+          released: 0,
+          charge_target: 0,
+          charge_cells: 0
+      };
+      queue_list[queue].push_back('{id: id, cells: cells, multicast: 0});
+      queue_cells[queue] += cells;
+      entries_in_queues++;
+      free_cells -= cells;
+      fill_port = (fill_port + 1) % NUM_PORTS;
+    end
+  endfunction
+
+  function automatic bit script_port_offers(int port);
+    if (!script_test) return 1;
+    return script_armed && port_id[port] == script_frame_id[port] &&
+        port_sent[port] < script_allowed[port];
+  endfunction
+
+  function automatic void drive_script_test();
+    bit slot_idle = !slot_busy && !look_busy;
+    script_step_t step;
+    if (!script_test || !rst_n || quiet || write_queue >= 0) return;
+    if (!script_armed) begin
+      fill_script_buffer();
+      foreach (script_frame_id[port]) script_frame_id[port] = port_id[port];
+      script_armed  = 1;
+      script_resume = cycle + SCRIPT_GAP;
+    end
+
+    // outcome of each frame in the case
+    foreach (script_outcome[port]) begin
+      if (script_destination[port] >= 0 && script_outcome[port] == FRAME_OPEN) begin
+        if (port_id[port] != script_frame_id[port]) begin
+          int id = script_frame_id[port];
+          script_outcome[port] = (frame_table.exists(id) && frame_table[id].cells == MAX_FRAME_CELLS)
+              ? FRAME_WHOLE : (script_sent[port] == 0) ? FRAME_REFUSED : FRAME_CUT;
+        end else begin
+          script_sent[port] = port_sent[port];
+        end
+      end
+    end
+
+    if (cycle < script_resume || script_step >= script_steps.size()) return;
+    step = script_steps[script_step];
+    case (step.kind)
+      SCRIPT_SEND: begin
+        script_allowed[step.port] = step.amount;
+        if (!slot_idle || (port_id[step.port] == script_frame_id[step.port] &&
+                           port_sent[step.port] < step.amount)) begin
+          return;
+        end
+      end
+      SCRIPT_WRITE: begin
+        write_queue = step.queue;
+        write_value = step.amount;
+      end
+      SCRIPT_MODE: pushout_enable = step.amount != 0;
+      default: ;
+    endcase
+    script_step++;
+    script_resume = cycle + SCRIPT_GAP;
+  endfunction
+
+  function automatic string finish_script_test(string kind);
+    string outcomes = "";
+    if (!script_test) return "";
+    foreach (script_outcome[port]) begin
+      if (script_destination[port] >= 0) begin
+        outcomes = {outcomes, $sformatf(" port %0d %s", port, script_outcome[port].name())};
+      end
+    end
+    $display("  steps %0d of %0d, frames:%s", script_step, script_steps.size(), outcomes);
+    $display("  cells from a raise %0d, exempt cells from free %0d", model.count_raise_used,
+             model.count_exempt_free);
+    foreach (script_outcome[port]) begin
+      if (script_whole[port] && script_outcome[port] == FRAME_CUT) begin
+        fail("an admitted frame was cut in tail-drop mode");
+      end
+    end
+    if (script_step < script_steps.size()) return "every step of the case";
+    foreach (script_outcome[port]) begin
+      if (script_whole[port] && script_outcome[port] != FRAME_WHOLE) return "every frame whole";
+    end
+    if (kind == "reserve_owed_kept" && model.count_owed_kept == 0) begin
+      return "reserve owed to an exempt frame kept from another frame";
+    end
+    if (kind.substr(0, 20) == "reserve_raise_lowered" && model.count_raise_used == 0) begin
+      return "cell written from a raise";
+    end
     return "";
   endfunction
 
