@@ -22,7 +22,7 @@ mlw_max_tracker              V16 Max, runner-up and scan
 mlw_max_tree                 V8 two-stage maximum tree, built from ``mlw_max_select``
 ============================ =============================================================
 
-The held cells and held entries are running totals. Each queue forms its five slot tests from
+The held cells and held entries are running totals. Each queue forms its six slot tests from
 flops in every cycle, and the slot selects the tests of the cell's class on every port.
 
 State
@@ -31,7 +31,10 @@ State
 Per ingress port we keep the frame in flight: an active flag, its class, the accepted copy mask,
 whether it is within reserve, whether it is exempt, its charge queue, the cells charged so far and
 the cells written so far. A port's entry is written at its first cell and cleared by the last cell
-or a drop.
+or a drop. Beside it each port has one flop, ``tail_mode_q``, set by a first cell written while the
+pushout enable is low and cleared for every port in any cycle in which the enable is high. It is
+kept outside the frame state because ``prepared_q`` copies that state before the decision, and a
+clear in between would leave the copy stale.
 
 Per queue we keep four counters in flops:
 
@@ -67,12 +70,13 @@ Slot decision
 -------------
 
 The decision is combinational from the slot cell, our flops and the registered state of the queue
-manager, cell buffer and registers. Every queue forms five tests in parallel:
+manager, cell buffer and registers. Every queue forms six tests in parallel:
 
 * at the class limit, ``len + pending >= CLASS_LIMIT``;
 * inside its entry reserve, ``frames + pending_frames < reserve``, and at or below it;
 * reserve open, ``used < reserve``;
-* room for a maximum frame, ``used + reserved_rest + 32 <= reserve``.
+* room for a maximum frame, ``used + reserved_rest + 32 <= reserve``;
+* room above zero, ``used + reserved_rest < reserve``, from the same sum.
 
 The slot reads one column of queues, the queue of the cell's class on each port, by selecting these
 bits with the decoded class. A later cell carries its frame's class, so its charge queue is in the
@@ -94,35 +98,36 @@ The first cell is then decided as follows:
 
 * within reserve, and pushout enabled or exempt: written and charged when free is above zero;
 * pushout disabled otherwise: written when ``shared_free >= 32 + shared_rest + shortfall``, and
-  charged when the frame is within reserve;
+  charged when the frame is within reserve and the room of its charge queue is above zero;
 * pushout enabled and outside reserve: written when shared free is above zero and either above H or
   ``key[Max] > 0``.
 
 A later cell is decided as follows:
 
 * a cell of a frame within reserve is charged and written while the charge queue is below its
-  reserve and free is above zero;
-* otherwise a cell of an exempt frame is written while free is above zero in tail-drop mode, and
-  while shared free is above zero in pushout mode;
-* any other cell is written while ``free + raise > held_cells``, which is shared free above zero
-  when no raise is kept.
+  reserve and free is above zero. In tail-drop mode a frame that is not exempt also needs the room
+  of its charge queue above zero;
+* otherwise a cell of an exempt frame is written while free is above zero, provided its port's
+  ``tail_mode_q`` is set and pushout is disabled;
+* any other cell, in either mode, is written while ``free + raise > held_cells``, which is shared
+  free above zero when no raise is kept.
 
 Error cells are dropped, release the port's frame and raise no drop statistic.
 
-An exempt frame stops being charged when a RESERVE write lowers its charge queue to the cells it
-has charged, or when frames that are not exempt have charged the reserve it was owed. Its exemption
-counted free for its whole rest, and new first cells still count that rest through ``owed_total``,
-``shared_rest`` and the shortfall. In tail-drop mode it therefore takes its uncharged cells from
-free and needs no shared free, which is zero whenever free is below ``held_cells``.
+In tail-drop mode a frame that is not exempt never takes reserve that an exempt frame in flight is
+owed, because it charges only while the room of its queue is above zero, at its first cell and at
+its later cells. Its uncharged cells come from shared free or, for later cells, from the raise, and
+shared free always covers ``shared_rest``, so no admitted frame is cut. A first cell selects the
+room bit with ``charge_select``, as the exemption does, and a later cell selects it by its charge
+queue next to the open bit. In pushout mode such a frame is still charged while ``used < reserve``.
 
-In tail-drop mode shared free always covers ``shared_rest`` plus what frames that are not exempt
-have charged into reserve owed to exempt frames, so no admitted frame is cut. This is why the rest of
-a frame that is not exempt keeps its charged cells: a frame within reserve but not exempt is still
-charged while ``used < reserve``, and those cells may be the ones an exempt frame on the same queue
-was counting on. Taking ``32 - written`` alone fails in this case (V16, reserve 32, every frame 32
-cells). Frame A is exempt and frame B follows on the same queue. B is admitted at shared free 48
-and both write 16 cells, which uses up the reserve. Frame C then passes ``48 >= 32 + (32 - 16)``,
-but A, B and C still need 16, 16 and 32 cells, 64 in all, against a shared free of 48.
+An exempt frame stops being charged when a RESERVE write lowers its charge queue to the cells it
+has charged or below. Its exemption counted free for its whole rest, and while pushout stays
+disabled new first cells keep counting that rest through ``owed_total``, ``shared_rest`` and the
+shortfall. It therefore takes its uncharged cells from free and needs no shared free, which is zero
+whenever free is below ``held_cells``. A write in pushout mode clears the shortfall, so once the
+enable has been high the uncovered rest is no longer counted, and the frame's uncharged cells take
+the raise rule like any other.
 
 The tail-drop check is a compare of shared free with registered totals, and the exempt test is a
 compare of registered values in the column selected by the charge queue, so no sum over ports is
@@ -217,7 +222,8 @@ The decision itself is kept short as follows:
 * The cell pool is tested the same way. ``buffer_free_cells`` is compared with ``held_cells``,
   ``held_cells + H``, ``held_cells + need`` and ``held_cells - raise``. The tail-drop compare equals
   ``shared_free >= need`` because the need is never below a maximum frame.
-* The charge queue of a first cell is kept as a one-hot port (``charge_select``) for the room test.
+* The charge queue of a first cell is kept as a one-hot port (``charge_select``) for both room
+  tests.
   Only the ingress output and the registered state take its encoded form.
 * The guard keeps the slot port's bit apart, so the test for an empty guard, which clears the raise
   and the shortfalls, is one gate behind the decision.
@@ -314,9 +320,12 @@ A write in tail-drop mode must not cut a frame already admitted. The engine keep
   cell was written in it, and clears when that frame ends. When the guard is empty the raises and
   the shortfalls are zero;
 * the raise of each queue in ``queue_raise_q`` and their sum in ``raise_q``. A write moves the
-  raise of its queue by the change of ``held_cells`` it causes and clamps it at zero. The later
-  cells of a frame that is not exempt use the raise (see Slot decision), so such a frame in flight
-  still finds the shared cells it was admitted on;
+  raise of its queue by the change of ``held_cells`` it causes plus the change of the queue's
+  shortfall, both shortfalls (old and new reserve) taken with ``used`` and ``reserved_rest`` as they
+  are after the write's cycle. The raise is clamped at zero and stays at 8,191 once it gets there.
+  A lowering that moves owed cells into the shortfall thus leaves them in the raise, because the
+  exempt frames still write them from free. The uncharged later cells that Slot decision does not
+  send to free use the raise, so a frame in flight still finds the shared cells it was admitted on;
 * the shortfall, ``max(0, owed - max(0, reserve - used))``, where owed is ``reserved_rest``. Each
   queue keeps its own value in ``queue_shortfall_q``, and the sum over the queues is kept as the
   running total ``shortfall_q``. It is added to the tail-drop need and to the exempt test, so new
@@ -330,6 +339,16 @@ from zero would leave 10 where held rose by 20. The clamped sum is the largest n
 earlier write, so every frame in flight finds at least what the writes since its admission took.
 A queue's raise that reaches all ones stays there until the guard clears, which keeps the total
 within ``HELD_W`` bits (128 x 8,191 is below 2^20).
+
+The change of held is taken in the write's cycle and registered with the old raise in
+``raise_moved_q``. The two shortfalls are formed in the next cycle from the registered ``used`` and
+``reserved_rest`` of the written queue, which the shortfall needs anyway, and the sum is clamped
+there and written into ``queue_raise_q`` at the end of that cycle. Meanwhile ``raise_q`` holds the
+total without the written queue, and the slot sees ``raise_q`` plus the finished value, so the
+raise still counts from the cycle after the write. A write to the same queue in that cycle takes
+the finished value as its old raise. The forward puts two shortfalls, a three-input sum and the
+clamp ahead of the raise compare of later cells in that cycle. This path starts at flops and does
+not meet the path from ``csr_class_limit`` to the charge output. It has not been synthesized yet.
 
 A write sets the shortfall of its queue. ``used`` and ``reserved_rest`` of the written queue change
 with the slot of the same cycle, so we register them after the cycle's events together with the
@@ -547,7 +566,12 @@ key of Max, and the staleness bound (V16) or the tree latency (V8). The same bou
 
 It also checks that tail-drop mode cuts no frame. A frame is tracked from a written first cell while
 the pushout enable is low, across RESERVE writes. Tracking of every frame stops when the enable
-rises. A later cell of a tracked frame without an error must be written. The guard is checked
+rises. A later cell of a tracked frame without an error must be written, and ``tail_mode_q`` must
+equal the tracking on every port with an open frame. In tail-drop mode a cell charged for a frame
+that is not exempt must find ``used + reserved_rest < reserve`` on its charge queue. ``raise_q``
+must equal the sum of ``queue_raise_q``, without the written queue while a write's raise is being
+finished. The testbench also compares the raise with the model's in every cycle, because a raise
+that is too large shows at the ports only when it would have to cut a frame. The guard is checked
 against the ports with an open frame. After a RESERVE write in tail-drop mode it must hold every
 one of them, and it never holds a port whose frame has ended.
 
@@ -566,53 +590,71 @@ values, and a test that wants other values writes them before any traffic.
 In the small build a maximum frame (32 cells) is the whole buffer, so tail-drop mode admits no frame
 and a reserve of one cell never makes a frame exempt. The tail-drop tests there only reach refusals.
 
-==================== ==========================================================================
-test                 target
-==================== ==========================================================================
-refusal              first-cell refusal by class limit, by entries and by replicator slots
-reserve              charged cells, charge records, a reserve used up inside a frame
-write_rule           first cells refused on shared free, frames cut, enable toggled
-tail_drop            tail-drop refusals with no reserves, and no admitted frame cut
-tail_drop_reserve    tail drop with the protected reserves, and no admitted frame cut
-tail_drop_full       tail drop with maximum frames only, half of them protected, and reserve owed to
-                     an exempt frame taken by another frame (V16 and V8)
-pushout              issue, done and cancelled responses (dequeue meets pushout), retired promises
-max                  Max moved by append, runner-up and scan, runner-up changes, quiet windows
-reserve_rewrite      RESERVE written on the queue appended or dequeued in the same cycle
-reserve_raise        tail drop near a full buffer, reserves of other classes raised by up to
-                     NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
-                     admitted frame cut (V16 and V8)
-reserve_cut          tail drop near a full buffer, protected-class reserves of 64 lowered with
-                     exempt frames in flight, first cells refused for the shortfall, exempt frames
-                     continued past their cut reserve, and no admitted frame cut (V16 and V8)
-reserve_cut_repeat   as reserve_cut, with the last cut queue written again, mostly with the value it
-                     holds, while its shortfall is kept (V16 and V8)
-reserve_cut_stale    as reserve_cut, with idle queues rewritten with their own value to keep the guard
-                     set, shortfalls lowered between writes, and first cells admitted that the
-                     shortfall left by the writes alone would refuse (V16 and V8)
-reserve_cut_free     as reserve_cut, with every drain taken from a queue that has a shortfall, so
-                     free records lower shortfalls while exempt frames of other queues write cells
-                     (V16 only, 200,000 cycles)
-reserve_cut_held_0   tail drop with an idle reserve of 4,000 (held above free), a maximum frame
-                     exempt on a reserve of 64 and held after 1, 3, 12 or 31 cells, that reserve
-                     written with 0 during the hold, and every later cell written uncharged from
-                     free (V16 and V8)
-reserve_cut_held_10  as reserve_cut_held_0, with the reserve written with 10 (V16 and V8)
-reserve_raise_repeat pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
-                     and cells refused that a summed raise would write, with no frame admitted in
-                     tail-drop mode cut (V16 and V8)
-reserve_raise_held   tail drop with 64 shared cells, maximum frames from one port held after 1, 2
-                     or 31 cells while the slot is idle, a raise of 33 to 200 cells on an empty
-                     queue written during the hold or in the idle cycle after a last cell, and
-                     every later cell written (V16 and V8)
-slot_limit           one-cell frames from every port to one queue at its class limit, and
-                     first cells refused for the limit right after an accepted copy of the same
-                     queue
-slot_entries         broadcast first cells back to back with few free entries, and copies
-                     refused right after the slot just before accepted copies
-slot_reserve         RESERVE written on the charge queue of the first cell being decided
-slot_reset           resets while both slot stages hold cells and the slot port is in mid-frame
-last_copy            two-copy frames on ports 0 and 1 whose other copy is often sent first, at
-                     least 20 last copies pushed out and 5 promises taken over by a later copy
-random               everything at once, with a reset in the middle
-==================== ==========================================================================
+============================ ==========================================================================
+test                         target
+============================ ==========================================================================
+refusal                      first-cell refusal by class limit, by entries and by replicator slots
+reserve                      charged cells, charge records, a reserve used up inside a frame
+write_rule                   first cells refused on shared free, frames cut, enable toggled
+tail_drop                    tail-drop refusals with no reserves, and no admitted frame cut
+tail_drop_reserve            tail drop with the protected reserves, and no admitted frame cut
+tail_drop_full               tail drop with maximum frames only, half of them protected, cells within reserve
+                             left uncharged because their room is owed to exempt frames, and owed reserve
+                             never taken (V16 and V8)
+pushout                      issue, done and cancelled responses (dequeue meets pushout), retired promises
+max                          Max moved by append, runner-up and scan, runner-up changes, quiet windows
+reserve_rewrite              RESERVE written on the queue appended or dequeued in the same cycle
+reserve_raise                tail drop near a full buffer, reserves of other classes raised by up to
+                             NUM_CELLS / 8 with frames in flight, later cells written from the raise, and no
+                             admitted frame cut (V16 and V8)
+reserve_cut                  tail drop near a full buffer, protected-class reserves of 64 lowered with
+                             exempt frames in flight, first cells refused for the shortfall, exempt frames
+                             continued past their cut reserve, and no admitted frame cut (V16 and V8)
+reserve_cut_repeat           as reserve_cut, with the last cut queue written again, mostly with the value it
+                             holds, while its shortfall is kept (V16 and V8)
+reserve_cut_stale            as reserve_cut, with idle queues rewritten with their own value to keep the guard
+                             set, shortfalls lowered between writes, and first cells admitted that the
+                             shortfall left by the writes alone would refuse (V16 and V8)
+reserve_cut_free             as reserve_cut, with every drain taken from a queue that has a shortfall, so
+                             free records lower shortfalls while exempt frames of other queues write cells
+                             (V16 only, 200,000 cycles)
+reserve_cut_held_0           tail drop with an idle reserve of 4,000 (held above free), a maximum frame
+                             exempt on a reserve of 64 and held after 1, 3, 12 or 31 cells, that reserve
+                             written with 0 during the hold, and every later cell written uncharged from
+                             free (V16 and V8)
+reserve_cut_held_10          as reserve_cut_held_0, with the reserve written with 10 (V16 and V8)
+reserve_raise_repeat         pushout disabled with frames in flight, one queue written 20, 0, 20 and so on,
+                             and cells refused that a summed raise would write, with no frame admitted in
+                             tail-drop mode cut (V16 and V8)
+reserve_raise_held           tail drop with 64 shared cells, maximum frames from one port held after 1, 2
+                             or 31 cells while the slot is idle, a raise of 33 to 200 cells on an empty
+                             queue written during the hold or in the idle cycle after a last cell, and
+                             every later cell written (V16 and V8)
+slot_limit                   one-cell frames from every port to one queue at its class limit, and
+                             first cells refused for the limit right after an accepted copy of the same
+                             queue
+slot_entries                 broadcast first cells back to back with few free entries, and copies
+                             refused right after the slot just before accepted copies
+slot_reserve                 RESERVE written on the charge queue of the first cell being decided
+slot_reset                   resets while both slot stages hold cells and the slot port is in mid-frame
+last_copy                    two-copy frames on ports 0 and 1 whose other copy is often sent first, at
+                             least 20 last copies pushed out and 5 promises taken over by a later copy
+reserve_owed_kept            free 120, reserves of 40 on (2, 0) and (6, 0) and none on the protected class.
+                             Exempt frames on both are held after 1 and 3 cells, a frame within reserve
+                             but not exempt on (2, 0) charges only the 8 cells of room and is written
+                             whole, a frame outside reserve is then refused, and both exempt frames end
+                             whole (V16 and V8)
+reserve_raise_lowered        an empty buffer with 32 shared cells, a frame outside reserve held after 22
+                             cells, (2, 0) raised from 0 to 40, an exempt frame on it held after 3 cells,
+                             (2, 0) written back to 0, and both frames whole (V16 and V8)
+reserve_raise_lowered_32     as reserve_raise_lowered, raised to 32, where the old reserve's unused
+                             cells equal the owed cells (V16)
+reserve_raise_lowered_twice  as reserve_raise_lowered, lowered to 20 after 3 cells and to 0 after 8,
+                             so the second write has a shortfall under both reserves (V16 and V8)
+reserve_pushout_write        free 83 and the reserves of reserve_owed_kept, an exempt frame held after 3
+                             cells, its reserve written with 0 while pushout is enabled, then in tail-drop
+                             mode an exempt frame on (6, 0) and a frame outside reserve. Those two are
+                             whole, and the first frame, whose uncovered cells take the raise rule, is cut
+                             (V16 and V8)
+random                       everything at once, with a reset in the middle
+============================ ==========================================================================
