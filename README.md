@@ -144,6 +144,7 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Admission engine alone at V8 size, single-stage slot | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
 | Admission engine alone at V16 size, two-stage write slot | 462,092 cells, 9,812 flops, 4.416 mm2; worst setup slack -2.105 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.509 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
 | V16 synthesis at full size, single-stage slot | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
+| Scheduled-traffic egress alone (`mlw_tas`) | 104,677 cells, 9,593 flops, 5 SRAM macros, 2.610 mm2; worst setup slack +2.852 ns slow (from `s_axis_tuser` to the 67-bit busy time) and +7.308 ns fast; hold -0.491 ns slow and -0.249 ns fast before layout, at the open-time table's macro inputs | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=tas` |
 | Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
 | Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
 | `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 290 tests passed, 0 failed, no known failures; coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 439 passed, 0 failed in 35 minutes (lint 16 s, elaboration 40 s, proofs 157 s, coverage 1,264 s, mutants 586 s) in a fresh clone, with little else running | half an hour | `.ci/run` |
@@ -272,8 +273,9 @@ and report on every test run without failing it.
   new starts for at least 67 cycles while the change time is computed, and up to 133 when it waits
   for a realignment on the shared engine. Lists with less than about three cycles per entry cannot
   keep pace. The open-time table is 17,408 bits on five 1,024-word two-port macros, most of whose
-  words are unused. The new per-class open-time add and compare, the table read and the 67-bit busy time have not been
-  synthesized or timed.
+  words are unused. Synthesized alone, the egress meets 64 MHz at the slow corner with +2.852 ns,
+  its worst path ending in the 67-bit busy time, and misses hold by up to 0.491 ns at the open-time
+  table's macro inputs before layout (`make synth SYNTH_VARIANTS=tas`). It has not been laid out.
 - The scheduled-traffic egress adds to an express frame's guard band the busy time of frames it
   started, but not the part of a preemptable frame that the MAC merge sublayer cannot cut (up to 139
   byte times), which is stated as a bound, and the hold rises late when the entry before a Set-And-
