@@ -272,23 +272,25 @@ the first cell, one of these holds:
 
 * with pushout enabled (pushout mode), shared free is above H or ``key[Max] > 0``;
 * with pushout disabled (tail-drop mode), shared free covers one maximum frame (32 cells) for the
-  new frame and the rest of a maximum frame for each frame in flight that is not exempt.
+  new frame and the rest of a maximum frame for each frame in flight that is not exempt. While an
+  exempt frame that is not a tail-drop frame (defined below) is in flight, it must also cover the
+  rest of a maximum frame for every exempt frame in flight.
 
 In tail-drop mode every first cell is checked, whether the frame is within reserve or not. A frame
 within reserve is exempt from the shared-free check when its charge queue's room is at least 32
-cells and free is at least 32 cells plus the rest of a maximum frame for every frame in flight
-(exempt or not, as defined below) plus the shortfall (see RESERVE writes). Room is
-``reserve - used`` less the rest of a maximum frame for each exempt frame in flight that is charged
-to the same queue. Exemption is decided at the first cell, in either mode. For a frame in flight
-that is not exempt, the rest of a maximum frame is 32 less the cells it has written plus the cells
-it has charged to a reserve. In tail-drop mode, when a cell after the first of an exempt frame is
-not charged, it is written while free is above zero, provided that the frame's first cell was
-decided in tail-drop mode and pushout has not been enabled in any cycle since. The exemption needed
-free to cover the whole rest of the frame, and while pushout stays disabled later first cells keep
-that rest covered, because their checks count it in held or in the shortfall (see RESERVE writes).
-So no admitted frame is cut in tail-drop mode, and this holds across RESERVE writes as described
-below. In the small build a maximum frame is the whole buffer, so tail-drop mode admits only exempt
-frames there.
+cells and free is at least 32 cells plus the rest of a maximum frame for every frame in flight plus
+the shortfall (see RESERVE writes). Room is ``reserve - used`` less the rest of a maximum frame for
+each exempt frame in flight that is charged to the same queue. Exemption is decided at the first
+cell, in either mode. The rest of a maximum frame is 32 less the cells the frame has written, plus,
+for a frame that is not exempt, the cells it has charged to a reserve.
+
+A tail-drop frame is a frame whose first cell was decided in tail-drop mode and for which pushout
+has not been enabled in any cycle since. When a cell after the first of an exempt tail-drop frame is
+not charged, it is written while free is above zero. The exemption needed free to cover the whole
+rest of the frame, and later first cells keep that rest covered, because their checks count it in
+held or in the shortfall (see RESERVE writes). So no tail-drop frame is cut, and this holds across
+RESERVE writes as described below. In the small build a maximum frame is the whole buffer, so in
+tail-drop mode a frame is admitted there only while no other frame is in flight.
 
 Otherwise the frame is dropped whole. The pushout enable is read on every cell, so clearing it
 takes effect at once. A cell that is to be written may wait a few cycles for a cell id in a bank
@@ -303,26 +305,25 @@ value. HELD_CELLS, HELD_ENTRIES and the entry checks of first cells use it from 
 after the write. In pushout mode nothing else applies, and a frame in flight can be cut by the
 shortage of shared free that a raise causes, as by any other shortage.
 
-In tail-drop mode a write does not change what the frames already admitted can use. The frames in
+In tail-drop mode a write does not change what the tail-drop frames in flight can use. The frames in
 flight at a write are those whose first cell was written in or before the cycle of the write and
 whose frame had not ended by the end of that cycle. A frame ends when its last cell is written or
 when it is dropped. A write in tail-drop mode to queue q sets two amounts of q:
 
-* the raise of q. The write changes it by the change of held that the write causes, taken with
-  used[q] less a free record's charge to q in the same cycle and before the cell decided in that
-  cycle, plus the change of the shortfall of q that the write causes, with both shortfalls taken
-  with owed and used as they are after the cycle of the write. A write that moves owed cells out of
-  held into the shortfall therefore does not take them out of the raise, because the exempt frames
-  still write them from free. The raise of q never falls below zero, and once it reaches 8,191 cells
-  it stays there. The raise is the sum of the raises of all queues. A cell after the first that is
-  not charged is written while free is above held less the raise, in place of shared free above
-  zero, unless it is a cell of an exempt frame that Every cell lets write from free. The cells that
-  a raise moves into held therefore stay available to the frames in flight. First cells never see
-  the raise.
+* the raise of q. The write changes it by the change of ``max(reserve[q] - used[q], owed[q], 0)``
+  from the old reserve to the new one, with owed and used as they are after the cycle of the write.
+  That is the change of held plus the change of the shortfall of q (below), so the cells that a
+  write moves from held into the shortfall stay in the raise, because the exempt frames still write
+  them from free. The new raise is seen from the cycle after the write. The raise of q never falls
+  below zero, and once it reaches 8,191 cells it stays there. The raise is the sum of the raises of
+  all queues. A cell after the first that is not charged is written while free is above held less
+  the raise, in place of shared free above zero, unless it is a cell of an exempt tail-drop frame,
+  which is written from free (see Every cell). The cells that a raise moves into held therefore stay
+  available to the frames in flight. First cells never see the raise.
 * the shortfall of q, ``max(0, owed[q] - max(0, reserve[q] - used[q]))``, with the new reserve and
   with owed and used as they are after the cycle of the write. Here owed[q] is the rest of a maximum
-  frame (32 less its written cells) of every exempt frame in flight charged to q. The exempt
-  frames charged to q write the cells of the shortfall of q uncharged (see Every cell).
+  frame of every exempt frame in flight charged to q. The exempt tail-drop frames charged to q
+  write the cells of the shortfall of q uncharged (see Every cell).
 
 A later write to q in tail-drop mode replaces the shortfall of q, and a write to q in pushout mode
 sets it to zero. After every other cycle in which used[q] or owed[q] changes, the same expression is
