@@ -167,6 +167,7 @@ class mlw_admission_model #(
   bit cycle_shortfall_refused;
   bit cycle_stale_admitted;
   bit cycle_summed_raise_cut;
+  bit cycle_loose_refused;
   int cycle_max_cause;
   bit cycle_runner_change;
   int count_refused_limit;
@@ -201,6 +202,7 @@ class mlw_admission_model #(
   int count_raise_lowered;
   int count_summed_raise_cut;
   int count_cut_tail;
+  int count_loose_refused;
 
   function new();
     reset();
@@ -447,6 +449,7 @@ class mlw_admission_model #(
     cycle_shortfall_refused = 0;
     cycle_stale_admitted = 0;
     cycle_summed_raise_cut = 0;
+    cycle_loose_refused = 0;
     fifo_room = fifo_slots[(cls==PROTECTED)?1 : 0] < FIFO_DEPTH;
     candidate = '0;
     reserved_entry = '0;
@@ -513,9 +516,19 @@ class mlw_admission_model #(
         charge_now   = expect_write;
       end else if (!pushout_enable) begin
         int need = FRAME_CELLS;
+        bit loose = 0;
+        int owed = 0;
         for (int other = 0; other < NUM_PORTS; other++) begin
           if (frame_active[other] && !frame_exempt[other]) need += rest_of(other);
+          if (frame_active[other] && frame_exempt[other]) begin
+            owed += rest_of(other);
+            loose |= !frame_tail[other];
+          end
         end
+        // an exempt frame that has seen pushout enabled writes its rest from shared free
+        cycle_loose_refused = loose && shared_free > 0 && shared_free >= need + shortfall_now &&
+            shared_free < need + owed + shortfall_now;
+        if (loose) need += owed;
         expect_write = shared_free > 0 && shared_free >= need + shortfall_now;
         // a frame that is not exempt never takes reserve owed to exempt frames
         charge_now = expect_write && in_reserve_first && room_of(charge_first) > 0;
@@ -646,6 +659,7 @@ class mlw_admission_model #(
         count_first_refused_shared += cycle_first_refused_shared;
         count_shortfall_refused += cycle_shortfall_refused;
         count_stale_admitted += cycle_stale_admitted;
+        count_loose_refused += cycle_loose_refused;
       end else begin
         count_reserve_exhausted += cycle_reserve_exhausted && expect_write;
         count_owed_taken += cycle_owed_taken && expect_write;
@@ -674,15 +688,6 @@ class mlw_admission_model #(
     held_cells_history[0]   = held_cells_now;
     held_entries_history[1] = held_entries_history[0];
     held_entries_history[0] = held_entries_sum();
-
-    // The raise of a RESERVE write is taken after the free record and before the slot.
-    if (reserve_write_valid) begin
-      int queue = reserve_write_queue;
-      int used_mid = used[queue] - ((free_valid && free_charge_target == queue) ?
-          free_charge_cells : 0);
-      raise_change = positive(reserve_write_value - used_mid) - positive(reserve[queue] - used_mid);
-      raise_add = positive(raise_change);
-    end
 
     // slot
     if (written) begin
@@ -746,9 +751,15 @@ class mlw_admission_model #(
             frame_charge_queue[other] == reserve_write_queue));
         any |= guard[other];
       end
-      // The raise of the written queue moves by the change of held, and stays at zero or above.
-      // One that reaches COUNT_MAX is kept there.
-      // The shortfall part of the move takes used and owed after the edge, under both reserves.
+      // The raise of the written queue moves by the change of max(reserve - used, owed, 0), with
+      // used and owed after the edge under both reserves, and stays at zero or above. One that
+      // reaches COUNT_MAX is kept there.
+      if (reserve_write_valid) begin
+        int queue = reserve_write_queue;
+        raise_change = positive(reserve_write_value - used[queue]) -
+            positive(reserve[queue] - used[queue]);
+        raise_add = positive(raise_change);
+      end
       if (tail_write && raise_of[reserve_write_queue] < COUNT_MAX) begin
         int queue = reserve_write_queue;
         int updated = positive(raise_of[queue] + raise_change +
