@@ -1621,6 +1621,7 @@ module mlw_admission_env
   typedef enum int {
     SCRIPT_SEND,
     SCRIPT_WRITE,
+    SCRIPT_WRITE_AT,
     SCRIPT_MODE
   } script_kind_t;
 
@@ -1629,7 +1630,14 @@ module mlw_admission_env
     int port;
     int queue;
     int amount;  // cells sent of the frame, RESERVE value or pushout enable
+    int at_cell;  // write in the decision cycle of this cell of the port's frame
   } script_step_t;
+
+  typedef enum int {
+    EXPECT_ANY,
+    EXPECT_WHOLE,
+    EXPECT_REFUSED
+  } script_expect_t;
 
   typedef enum int {
     FRAME_OPEN,
@@ -1641,7 +1649,7 @@ module mlw_admission_env
   bit script_test = 0;
   script_step_t script_steps[$];
   int script_destination[NUM_PORTS];  // -1: port not in the case
-  bit script_whole[NUM_PORTS];  // frame that must be written whole
+  script_expect_t script_expect[NUM_PORTS];
   int script_free;
   int script_configure_queue[$];
   int script_configure_value[$];
@@ -1652,22 +1660,35 @@ module mlw_admission_env
   int script_allowed[NUM_PORTS];
   int script_sent[NUM_PORTS];
   script_outcome_t script_outcome[NUM_PORTS];
+  int script_slot_port;  // port whose cell was decided in the cycle of the last timed write
+  int script_slot_cell;
+  int script_slot_writes;
 
   function automatic void script_send(int port, int cells);
-    script_steps.push_back('{kind: SCRIPT_SEND, port: port, queue: 0, amount: cells});
+    script_steps.push_back('{kind: SCRIPT_SEND, port: port, queue: 0, amount: cells, at_cell: 0});
   endfunction
 
   function automatic void script_write(int queue, int value);
-    script_steps.push_back('{kind: SCRIPT_WRITE, port: 0, queue: queue, amount: value});
+    script_steps.push_back('{kind: SCRIPT_WRITE, port: 0, queue: queue, amount: value, at_cell: 0});
+  endfunction
+
+  function automatic void script_write_at(int port, int decided, int queue, int value);
+    script_steps.push_back('{
+        kind: SCRIPT_WRITE_AT,
+        port: port,
+        queue: queue,
+        amount: value,
+        at_cell: decided
+    });
   endfunction
 
   function automatic void script_mode(bit enable);
-    script_steps.push_back('{kind: SCRIPT_MODE, port: 0, queue: 0, amount: int'(enable)});
+    script_steps.push_back('{kind: SCRIPT_MODE, port: 0, queue: 0, amount: int'(enable), at_cell: 0});
   endfunction
 
-  function automatic void script_frame(int port, int destination, bit whole);
+  function automatic void script_frame(int port, int destination, script_expect_t expected);
     script_destination[port] = destination;
-    script_whole[port] = whole;
+    script_expect[port] = expected;
   endfunction
 
   function automatic void script_configure(int queue, int value);
@@ -1685,7 +1706,7 @@ module mlw_admission_env
     script_configure_queue.delete();
     script_configure_value.delete();
     foreach (script_destination[port]) script_destination[port] = -1;
-    foreach (script_whole[port]) script_whole[port] = 0;
+    foreach (script_expect[port]) script_expect[port] = EXPECT_ANY;
     script_free = NUM_CELLS;
     case (kind)
       // A frame within reserve that is not exempt charges only the room left beside an exempt
@@ -1695,10 +1716,10 @@ module mlw_admission_env
         script_free = 120;
         script_configure(target, 40);
         script_configure(6 * NUM_CLASSES, 40);
-        script_frame(0, 6, 1);
-        script_frame(1, 2, 1);
-        script_frame(3, 2, 1);
-        script_frame(4, 5, 0);
+        script_frame(0, 6, EXPECT_WHOLE);
+        script_frame(1, 2, EXPECT_WHOLE);
+        script_frame(3, 2, EXPECT_WHOLE);
+        script_frame(4, 5, EXPECT_REFUSED);
         script_send(0, 1);
         script_send(1, 3);
         script_send(3, MAX_FRAME_CELLS);
@@ -1710,8 +1731,8 @@ module mlw_admission_env
       // frame outside reserve still needs it
       "reserve_raise_lowered", "reserve_raise_lowered_32", "reserve_raise_lowered_twice": begin
         script_configure(idle, NUM_CELLS - 32 - NUM_PORTS * protected_reserve);
-        script_frame(3, 4, 1);
-        script_frame(1, 2, 1);
+        script_frame(3, 4, EXPECT_WHOLE);
+        script_frame(1, 2, EXPECT_WHOLE);
         script_send(3, 22);
         script_write(target, (kind == "reserve_raise_lowered_32") ? 32 : 40);
         script_send(1, 3);
@@ -1723,24 +1744,66 @@ module mlw_admission_env
         script_send(1, MAX_FRAME_CELLS);
         script_send(3, MAX_FRAME_CELLS);
       end
-      // A lowering in pushout mode leaves the exempt frame's uncovered cells to the raise rule, so
-      // the frames admitted after it keep their cells.
-      "reserve_pushout_write": begin
+      // The lowering lands in the cycle that charges the exempt frame's third or first cell, so
+      // the raise must take used with that cell.
+      "reserve_lowered_in_slot", "reserve_lowered_at_first": begin
+        script_configure(idle, NUM_CELLS - 32 - NUM_PORTS * protected_reserve);
+        script_frame(3, 4, EXPECT_WHOLE);
+        script_frame(1, 2, EXPECT_WHOLE);
+        script_send(3, 22);
+        script_write(target, 40);
+        buffer_ready_percent = 100;
+        if (kind == "reserve_lowered_in_slot") begin
+          script_send(1, 2);
+          script_write_at(1, 3, target, 0);
+        end else begin
+          script_write_at(1, 1, target, 0);
+        end
+        script_send(1, MAX_FRAME_CELLS);
+        script_send(3, MAX_FRAME_CELLS);
+      end
+      // A lowering in pushout mode takes the exempt frame's rest out of the shortfall, so while
+      // that frame is in flight a first cell in tail-drop mode must cover every exempt rest.
+      "reserve_pushout_write", "reserve_loose_order": begin
         protected_reserve = 0;
         script_free = 83;
         script_configure(target, 40);
         script_configure(6 * NUM_CLASSES, 40);
-        script_frame(1, 2, 0);
-        script_frame(0, 6, 1);
-        script_frame(4, 5, 1);
+        script_frame(1, 2, EXPECT_ANY);
+        script_frame(0, 6, EXPECT_WHOLE);
+        script_frame(4, 5, EXPECT_REFUSED);
         script_send(1, 3);
         script_mode(1);
         script_write(target, 0);
         script_mode(0);
         script_send(0, 1);
-        script_send(4, MAX_FRAME_CELLS);
-        script_send(1, MAX_FRAME_CELLS);
+        if (kind == "reserve_loose_order") begin
+          script_send(4, 1);
+          script_send(1, MAX_FRAME_CELLS);
+          script_send(4, MAX_FRAME_CELLS);
+        end else begin
+          script_send(4, MAX_FRAME_CELLS);
+          script_send(1, MAX_FRAME_CELLS);
+        end
         script_send(0, MAX_FRAME_CELLS);
+      end
+      // The same without a write. A frame within reserve charges the room owed to the exempt
+      // frame while pushout is enabled.
+      "reserve_loose_charge": begin
+        protected_reserve = 0;
+        script_free = 120;
+        script_configure(target, 40);
+        script_configure(6 * NUM_CLASSES, 40);
+        script_frame(1, 2, EXPECT_ANY);
+        script_frame(3, 2, EXPECT_WHOLE);
+        script_frame(4, 5, EXPECT_REFUSED);
+        script_send(1, 3);
+        script_mode(1);
+        script_send(3, MAX_FRAME_CELLS);
+        script_mode(0);
+        script_send(4, 1);
+        script_send(1, MAX_FRAME_CELLS);
+        script_send(4, MAX_FRAME_CELLS);
       end
       default: return 0;
     endcase
@@ -1775,6 +1838,9 @@ module mlw_admission_env
     script_armed = 0;
     script_step = 0;
     script_resume = 0;
+    script_slot_port = -1;
+    script_slot_cell = 0;
+    script_slot_writes = 0;
     foreach (script_allowed[port]) begin
       script_allowed[port] = 0;
       script_sent[port] = 0;
@@ -1834,6 +1900,12 @@ module mlw_admission_env
       end
     end
 
+    // the cell in the slot at a timed write must have been decided in that cycle
+    if (script_slot_port >= 0) begin
+      if (port_sent[script_slot_port] == script_slot_cell) script_slot_writes++;
+      script_slot_port = -1;
+    end
+
     if (cycle < script_resume || script_step >= script_steps.size()) return;
     step = script_steps[script_step];
     case (step.kind)
@@ -1847,6 +1919,17 @@ module mlw_admission_env
       SCRIPT_WRITE: begin
         write_queue = step.queue;
         write_value = step.amount;
+      end
+      SCRIPT_WRITE_AT: begin
+        script_allowed[step.port] = step.at_cell;
+        if (!(slot_busy && slot_port == step.port && port_id[step.port] == script_frame_id[step.port]
+              && port_sent[step.port] == step.at_cell - 1)) begin
+          return;
+        end
+        write_queue = step.queue;
+        write_value = step.amount;
+        script_slot_port = step.port;
+        script_slot_cell = step.at_cell;
       end
       SCRIPT_MODE: pushout_enable = step.amount != 0;
       default: ;
@@ -1867,19 +1950,33 @@ module mlw_admission_env
     $display("  cells from a raise %0d, exempt cells from free %0d", model.count_raise_used,
              model.count_exempt_free);
     foreach (script_outcome[port]) begin
-      if (script_whole[port] && script_outcome[port] == FRAME_CUT) begin
+      if (script_expect[port] == EXPECT_WHOLE && script_outcome[port] == FRAME_CUT) begin
         fail("an admitted frame was cut in tail-drop mode");
       end
     end
     if (script_step < script_steps.size()) return "every step of the case";
     foreach (script_outcome[port]) begin
-      if (script_whole[port] && script_outcome[port] != FRAME_WHOLE) return "every frame whole";
+      if ((script_expect[port] == EXPECT_WHOLE && script_outcome[port] != FRAME_WHOLE) ||
+          (script_expect[port] == EXPECT_REFUSED && script_outcome[port] != FRAME_REFUSED)) begin
+        fail($sformatf("port %0d frame %s, expected %s", port, script_outcome[port].name(),
+                       script_expect[port].name()));
+      end
+    end
+    foreach (script_steps[index]) begin
+      if (script_steps[index].kind == SCRIPT_WRITE_AT && script_slot_writes == 0) begin
+        return "RESERVE write in the decision cycle of the chosen cell";
+      end
     end
     if (kind == "reserve_owed_kept" && model.count_owed_kept == 0) begin
       return "reserve owed to an exempt frame kept from another frame";
     end
-    if (kind.substr(0, 20) == "reserve_raise_lowered" && model.count_raise_used == 0) begin
+    if ((kind.substr(0, 20) == "reserve_raise_lowered" || kind.substr(0, 14) == "reserve_lowered")
+        && model.count_raise_used == 0) begin
       return "cell written from a raise";
+    end
+    if ((kind.substr(0, 12) == "reserve_loose" || kind == "reserve_pushout_write") &&
+        model.count_loose_refused == 0) begin
+      return "first cell refused for an exempt rest after a pushout period";
     end
     return "";
   endfunction
