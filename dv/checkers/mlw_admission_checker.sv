@@ -83,7 +83,10 @@ module mlw_admission_checker
     input logic cell_charged,
     input logic charge_exempt,
     input logic [QUEUE_INDEX_W-1:0] charge_queue,
-    input logic [NUM_PORTS-1:0] tail_mode_q
+    input logic [NUM_PORTS-1:0] tail_mode_q,
+    input count_t buffer_free_cells,
+    input logic [QUEUE_INDEX_W-1:0] write_queue,
+    input count_t raise_new_d1
 );
 
   localparam int unsigned PROTECTED_CLASS = NUM_CLASSES - 1;
@@ -378,6 +381,24 @@ module mlw_admission_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     ((tail_mode_q ^ tail_drop_frame) & frame_open) == '0);
 
+  // EXEMPT RESTS AFTER A PUSHOUT PERIOD
+  // An exempt frame that is not a tail-drop frame writes its rest from shared free, so a first
+  // cell in tail-drop mode that is not exempt must then also cover every exempt rest.
+  logic [NUM_PORTS-1:0] frame_exempt;
+  logic loose_open;
+
+  always_ff @(posedge clk) begin
+    if (slot_fires && ingress_admission_cell_s1.first) frame_exempt[slot_port] <= charge_exempt;
+  end
+
+  assign loose_open = (frame_open & frame_exempt & ~tail_drop_frame) != '0;
+
+  a_loose_rests_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_admission_valid_s1 && ingress_admission_cell_s1.first && admission_ingress_write_s1 &&
+        !charge_exempt && !csr_pushout_enable && loose_open |->
+        int'(buffer_free_cells) >= held_cells_now + tail_need_now + owed_total_now);
+
   // ROOM OF THE CHARGE QUEUE
   // In tail-drop mode a frame that is not exempt never charges reserve owed to exempt frames.
   a_charge_within_room :
@@ -401,6 +422,44 @@ module mlw_admission_checker
 
   a_raise_total :
   assert property (@(posedge clk) disable iff (!rst_n) int'(raise_q) == raise_sum);
+
+  // A tail-drop write moves the raise of its queue by the change of max(reserve - used, owed, 0)
+  // from the old reserve to the new one. Used and owed are the registered counts of the next
+  // cycle, which is when the engine settles the move.
+  function automatic int cover_of(int reserve, int consumed, int owed);
+    int unused;
+    unused = (reserve > consumed) ? reserve - consumed : 0;
+    return (owed > unused) ? owed : unused;
+  endfunction
+
+  count_t [NUM_QUEUES-1:0] reserve_past1;
+  int raise_before_write;
+  int raise_settled_now;
+
+  always_ff @(posedge clk) begin
+    reserve_past1 <= csr_reserve;
+    if (tail_write) begin
+      raise_before_write <= (raise_pending_q && write_queue_d1 == write_queue) ?
+          int'(raise_new_d1) : int'(queue_raise_q[write_queue]);
+    end
+  end
+
+  always_comb begin
+    raise_settled_now = raise_before_write +
+        cover_of(int'(csr_reserve[write_queue_d1]), int'(used[write_queue_d1]),
+                 int'(reserved_rest[write_queue_d1])) -
+        cover_of(int'(reserve_past1[write_queue_d1]), int'(used[write_queue_d1]),
+                 int'(reserved_rest[write_queue_d1]));
+    if (raise_before_write == int'(COUNT_MAX) || raise_settled_now > int'(COUNT_MAX)) begin
+      raise_settled_now = int'(COUNT_MAX);
+    end else if (raise_settled_now < 0) begin
+      raise_settled_now = 0;
+    end
+  end
+
+  a_raise_moved_by_cover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    raise_pending_q |-> int'(raise_new_d1) == raise_settled_now);
 
   // GUARD OF RESERVE WRITES
   // After a RESERVE write in tail-drop mode the guard holds every port with a frame in flight, and
@@ -529,5 +588,8 @@ bind mlw_admission mlw_admission_checker #(
     .cell_charged                  (cell_charged),
     .charge_exempt                 (u_slot.frame_exempt),
     .charge_queue                  (frame_charge_queue),
-    .tail_mode_q                   (u_slot.tail_mode_q)
+    .tail_mode_q                   (u_slot.tail_mode_q),
+    .buffer_free_cells             (buffer_free_cells),
+    .write_queue                   (write_queue),
+    .raise_new_d1                  (u_reserve_write.raise_new_d1)
 );
