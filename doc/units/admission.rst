@@ -97,7 +97,8 @@ changes.
 The first cell is then decided as follows:
 
 * within reserve, and pushout enabled or exempt: written and charged when free is above zero;
-* pushout disabled otherwise: written when ``shared_free >= 32 + shared_rest + shortfall``, and
+* pushout disabled otherwise: written when ``shared_free >= 32 + shared_rest + shortfall``, plus
+  ``owed_total`` while an exempt frame whose port has ``tail_mode_q`` clear is in flight, and
   charged when the frame is within reserve and the room of its charge queue is above zero;
 * pushout enabled and outside reserve: written when shared free is above zero and either above H or
   ``key[Max] > 0``.
@@ -121,13 +122,23 @@ shared free always covers ``shared_rest``, so no admitted frame is cut. A first 
 room bit with ``charge_select``, as the exemption does, and a later cell selects it by its charge
 queue next to the open bit. In pushout mode such a frame is still charged while ``used < reserve``.
 
+We call a frame whose first cell was decided in tail-drop mode, and which has not seen the pushout
+enable high since, a tail-drop frame. Its port has ``tail_mode_q`` set, and no tail-drop frame is
+cut.
+
 An exempt frame stops being charged when a RESERVE write lowers its charge queue to the cells it
 has charged or below. Its exemption counted free for its whole rest, and while pushout stays
 disabled new first cells keep counting that rest through ``owed_total``, ``shared_rest`` and the
 shortfall. It therefore takes its uncharged cells from free and needs no shared free, which is zero
-whenever free is below ``held_cells``. A write in pushout mode clears the shortfall, so once the
-enable has been high the uncovered rest is no longer counted, and the frame's uncharged cells take
-the raise rule like any other.
+whenever free is below ``held_cells``.
+
+An exempt frame that is not a tail-drop frame takes its uncharged cells by the raise rule like any
+other frame. Its rest may then be in neither ``held_cells`` nor the shortfall, because a write in
+pushout mode clears the shortfall and a frame that is not exempt charges without the room test in
+pushout mode. Such a rest would come out of the shared free that a later tail-drop frame was
+admitted on. While any such frame is in flight (``loose_any``), the tail-drop check therefore adds
+``owed_total``, the rests of every exempt frame in flight. This counts the rests of the exempt
+tail-drop frames twice, which only refuses more, and it ends with the last of those frames.
 
 The tail-drop check is a compare of shared free with registered totals, and the exempt test is a
 compare of registered values in the column selected by the charge queue, so no sum over ports is
@@ -231,6 +242,8 @@ The decision itself is kept short as follows:
   next value is summed ahead for each outcome of ``shared_rest`` and for a cleared and a kept
   shortfall. In the cycle after a RESERVE write the register holds the need without the written
   queue's old shortfall, and only that queue's new shortfall is added to it.
+* ``loose_any`` is an OR over the ports of registered bits, and ``owed_total`` is a register, so
+  the extra term of the tail-drop check adds one input to the sum of flops ahead of the compare.
 
 The engine alone at V8 size gives the figures below. Its inputs and outputs carry a quarter of the
 clock period as external delay, so the write decision must be ready about 11.5 ns into the cycle.
@@ -320,12 +333,13 @@ A write in tail-drop mode must not cut a frame already admitted. The engine keep
   cell was written in it, and clears when that frame ends. When the guard is empty the raises and
   the shortfalls are zero;
 * the raise of each queue in ``queue_raise_q`` and their sum in ``raise_q``. A write moves the
-  raise of its queue by the change of ``held_cells`` it causes plus the change of the queue's
-  shortfall, both shortfalls (old and new reserve) taken with ``used`` and ``reserved_rest`` as they
-  are after the write's cycle. The raise is clamped at zero and stays at 8,191 once it gets there.
-  A lowering that moves owed cells into the shortfall thus leaves them in the raise, because the
-  exempt frames still write them from free. The uncharged later cells that Slot decision does not
-  send to free use the raise, so a frame in flight still finds the shared cells it was admitted on;
+  raise of its queue by ``cover(new) - cover(old)``, where ``cover(r) = max(r - used, owed, 0)``
+  with ``used`` and ``reserved_rest`` as they are after the write's cycle. That is the change of
+  ``held_cells`` plus the change of the queue's shortfall. The raise is clamped at zero and stays
+  at 8,191 once it gets there. A lowering that moves owed cells into the shortfall thus leaves them
+  in the raise, because the exempt frames still write them from free. The uncharged later cells
+  that Slot decision does not send to free use the raise, so a frame in flight still finds the
+  shared cells it was admitted on;
 * the shortfall, ``max(0, owed - max(0, reserve - used))``, where owed is ``reserved_rest``. Each
   queue keeps its own value in ``queue_shortfall_q``, and the sum over the queues is kept as the
   running total ``shortfall_q``. It is added to the tail-drop need and to the exempt test, so new
@@ -340,15 +354,17 @@ earlier write, so every frame in flight finds at least what the writes since its
 A queue's raise that reaches all ones stays there until the guard clears, which keeps the total
 within ``HELD_W`` bits (128 x 8,191 is below 2^20).
 
-The change of held is taken in the write's cycle and registered with the old raise in
-``raise_moved_q``. The two shortfalls are formed in the next cycle from the registered ``used`` and
-``reserved_rest`` of the written queue, which the shortfall needs anyway, and the sum is clamped
-there and written into ``queue_raise_q`` at the end of that cycle. Meanwhile ``raise_q`` holds the
-total without the written queue, and the slot sees ``raise_q`` plus the finished value, so the
-raise still counts from the cycle after the write. A write to the same queue in that cycle takes
-the finished value as its old raise. The forward puts two shortfalls, a three-input sum and the
-clamp ahead of the raise compare of later cells in that cycle. This path starts at flops and does
-not meet the path from ``csr_class_limit`` to the charge output. It has not been synthesized yet.
+The old raise is registered in the write's cycle as ``raise_old_q``. Both covers are formed in the
+next cycle from the registered ``used`` and ``reserved_rest`` of the written queue, which the
+shortfall needs anyway, and the sum is clamped there and written into ``queue_raise_q`` at the end
+of that cycle. Taking the held change in the write's cycle instead saw ``used`` before a cell that
+the slot charged to the same queue in that cycle, one too low, so a lowering came out one cell
+short. Meanwhile ``raise_q`` holds the total without the written queue, and the slot sees
+``raise_q`` plus the finished value, so the raise still counts from the cycle after the write. A
+write to the same queue in that cycle takes the finished value as its old raise. The forward puts
+two covers, a three-input sum and the clamp ahead of the raise compare of later cells in that
+cycle. This path starts at flops and does not meet the path from ``csr_class_limit`` to the charge
+output. It has not been synthesized yet.
 
 A write sets the shortfall of its queue. ``used`` and ``reserved_rest`` of the written queue change
 with the slot of the same cycle, so we register them after the cycle's events together with the
@@ -568,9 +584,12 @@ It also checks that tail-drop mode cuts no frame. A frame is tracked from a writ
 the pushout enable is low, across RESERVE writes. Tracking of every frame stops when the enable
 rises. A later cell of a tracked frame without an error must be written, and ``tail_mode_q`` must
 equal the tracking on every port with an open frame. In tail-drop mode a cell charged for a frame
-that is not exempt must find ``used + reserved_rest < reserve`` on its charge queue. ``raise_q``
-must equal the sum of ``queue_raise_q``, without the written queue while a write's raise is being
-finished. The testbench also compares the raise with the model's in every cycle, because a raise
+that is not exempt must find ``used + reserved_rest < reserve`` on its charge queue. While an open
+exempt frame is not tracked, a first cell written in tail-drop mode without exemption must find
+free at least ``held_cells`` plus the tail-drop need plus ``owed_total``, all from the checker's own
+sums. ``raise_q`` must equal the sum of ``queue_raise_q``, without the written queue while a
+write's raise is being finished, and the finished raise must equal the old raise plus
+``cover(new) - cover(old)`` from the registered counts, clamped as above. The testbench also compares the raise with the model's in every cycle, because a raise
 that is too large shows at the ports only when it would have to cut a frame. The guard is checked
 against the ports with an open frame. After a RESERVE write in tail-drop mode it must hold every
 one of them, and it never holds a port whose frame has ended.
@@ -653,8 +672,16 @@ reserve_raise_lowered_twice  as reserve_raise_lowered, lowered to 20 after 3 cel
                              so the second write has a shortfall under both reserves (V16 and V8)
 reserve_pushout_write        free 83 and the reserves of reserve_owed_kept, an exempt frame held after 3
                              cells, its reserve written with 0 while pushout is enabled, then in tail-drop
-                             mode an exempt frame on (6, 0) and a frame outside reserve. Those two are
-                             whole, and the first frame, whose uncovered cells take the raise rule, is cut
+                             mode an exempt frame on (6, 0), which ends whole, and a frame outside reserve,
+                             which is refused because the first frame's rest is counted (V16 and V8)
+reserve_loose_order          as reserve_pushout_write, with the frame outside reserve started before the
+                             first frame sends its rest (V16 and V8)
+reserve_loose_charge         free 120, an exempt frame held after 3 cells, a frame within reserve charging
+                             all 32 cells on (2, 0) while pushout is enabled and ending whole, then a frame
+                             outside reserve refused in tail-drop mode (V16 and V8)
+reserve_lowered_in_slot      as reserve_raise_lowered, with the lowering completed in the cycle that
+                             decides and charges the exempt frame's third cell, and both frames whole
                              (V16 and V8)
+reserve_lowered_at_first     as reserve_lowered_in_slot, at the exempt frame's first cell (V16 and V8)
 random                       everything at once, with a reset in the middle
 ============================ ==========================================================================
