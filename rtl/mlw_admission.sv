@@ -120,8 +120,6 @@ module mlw_admission
   count_t free_reserve;
   count_t write_reserve;
   amount_t write_used_mid;
-  held_t write_unused_old;
-  held_t write_unused_new;
   amount_t release_used;
   count_t release_reserve;
   logic [DEMAND_W-1:0] demand_q;
@@ -147,6 +145,7 @@ module mlw_admission
   logic [NUM_QUEUES-1:0] queue_entry_within;
   logic [NUM_QUEUES-1:0] queue_open;
   logic [NUM_QUEUES-1:0] queue_room;
+  logic [NUM_QUEUES-1:0] queue_room_any;
 
   // POOLS
   count_t shared_free;
@@ -248,8 +247,6 @@ module mlw_admission
       .free_reserve         (free_reserve),
       .write_reserve        (write_reserve),
       .write_used_mid       (write_used_mid),
-      .write_unused_old     (write_unused_old),
-      .write_unused_new     (write_unused_new),
       .release_used         (release_used),
       .release_reserve      (release_reserve),
       .held_cells           (held_cells),
@@ -282,6 +279,7 @@ module mlw_admission
       .queue_entry_within                    (queue_entry_within),
       .queue_open                            (queue_open),
       .queue_room                            (queue_room),
+      .queue_room_any                        (queue_room_any),
       .buffer_free_cells                     (buffer_free_cells),
       .held_cells                            (held_cells),
       .shared_any                            (shared_any),
@@ -370,7 +368,8 @@ module mlw_admission
       .queue_entry_reserved(queue_entry_reserved),
       .queue_entry_within  (queue_entry_within),
       .queue_open          (queue_open),
-      .queue_room          (queue_room)
+      .queue_room          (queue_room),
+      .queue_room_any      (queue_room_any)
   );
 
   // RESERVE WRITES IN TAIL-DROP MODE
@@ -438,8 +437,6 @@ module mlw_admission
       .write_reserve   (write_reserve),
       .write_used_after(write_used_after),
       .write_owed_after(write_owed_after),
-      .write_unused_old(write_unused_old),
-      .write_unused_new(write_unused_new),
       .free_change     (free_change),
       .free_queue      (free_queue),
       .free_reserve    (free_reserve),
