@@ -83,6 +83,7 @@ package mlw_ref_model_pkg;
     int charge_queue;
     bit within_reserve;
     bit exempt;  // admitted on its charge queue's room
+    bit exempt_open;  // exemption within the margins
     bit at_write;  // in flight at a RESERVE write in tail-drop mode
     int cells_written;
     int cells_charged;
@@ -600,10 +601,14 @@ package mlw_ref_model_pkg;
       return used_view < reserve[q];
     endfunction
 
-    // A raise keeps the cells it moved into held available to the frames in flight
+    // A raise keeps the cells it moved into held available to the frames in flight. In tail-drop
+    // mode an exempt frame takes its uncharged cells from free, because its exemption already
+    // counted the whole rest of the frame there.
     function bit evaluate_cell(mlw_model_frame f, int bias);
       int free_view = free_view_of(bias);
+      bit exempt_view = (f.exempt_open && bias != 0) ? bias > 0 : f.exempt;
       if (f.within_reserve && reserve_open(f.charge_queue, bias) && free_view > 0) return 1'b1;
+      if (exempt_view && !pushout_enable) return free_view > 0;
       return free_view - held_cells() + raise_total() > 0;
     endfunction
 
@@ -723,7 +728,7 @@ package mlw_ref_model_pkg;
       mlw_model_frame f = new();
       int mask_strict, mask_loose, mask;
       bit write_strict, write_loose, write;
-      bit exempt;
+      bit exempt, exempt_strict, exempt_loose;
       bit short_strict, short_loose, short_own;
       int seen;
       f.key = event_in.frame;
@@ -744,6 +749,8 @@ package mlw_ref_model_pkg;
       write_loose = 1'b0;
       short_strict = 1'b0;
       short_loose = 1'b0;
+      exempt_strict = 1'b1;
+      exempt_loose = 1'b0;
       for (int view = 0; view < views(); view++) begin
         int mask_view;
         bit write_view, exempt_view, short_view;
@@ -751,10 +758,12 @@ package mlw_ref_model_pkg;
         evaluate_first(f, -1, mask_view, write_view, exempt_view, short_view);
         mask_strict &= mask_view;
         write_strict &= write_view;
+        exempt_strict &= exempt_view;
         short_strict |= short_view;
         evaluate_first(f, 1, mask_view, write_view, exempt_view, short_view);
         mask_loose |= mask_view;
         write_loose |= write_view;
+        exempt_loose |= exempt_view;
         short_loose |= short_view;
         close_view(view);
       end
@@ -812,6 +821,7 @@ package mlw_ref_model_pkg;
       f.state = FRAME_ARRIVING;
       f.copy_mask = mask;
       f.exempt = exempt;
+      f.exempt_open = exempt_strict != exempt_loose;
       f.within_reserve = 1'b1;
       for (int p = 0; p < num_ports; p++) begin
         int q;
