@@ -77,6 +77,7 @@ module mlw_pushout_harness
   mlw_random rng;
   int seed;
   string test;
+  string list_name;
   logic [NUM_PORTS-1:0] source_tvalid;
   logic [NUM_PORTS-1:0] source_tready;
   logic [NUM_PORTS-1:0] ingress_hold;
@@ -2101,6 +2102,100 @@ module mlw_pushout_harness
     pass();
   endtask
 
+  // TAIL DROP, RESERVE CUT UNDER AN EXEMPT FRAME WITH FREE BELOW HELD
+  localparam int CUT_HOLD_BEATS = 24;  // three cells
+  localparam int CUT_HOLD_CYCLES = 120;
+  localparam int CUT_WRITE_DELAY = 100;  // from the start of the hold to the RESERVE write
+  localparam int OVERSIZED_RESERVE = 4000;  // leaves held above free
+  localparam int EXEMPT_RESERVE = 64;
+
+  task automatic test_exempt_reserve_cut();
+    int source = 1;
+    int dest = 2;
+    int frame_queue = queue_of(dest, 0);
+    int oversized_queue = queue_of(NUM_PORTS - 1, 1);
+    int held_expected = PROTECTED_RESERVE * NUM_PORTS + OVERSIZED_RESERVE + EXEMPT_RESERVE - 3;
+    int cut_value;
+    int drops_before;
+    int drops_after;
+    int free_in_hold;
+    int held_in_hold;
+    int free_stored;
+    int waited;
+    longint hold_start;
+    longint write_cycle;
+    bit cut;
+    mlw_frame f;
+    if (!$value$plusargs("CUT_RESERVE=%d", cut_value)) cut_value = 0;
+    start_paused_tail_drop(200_000);
+    traffic.paced = 1'b0;
+
+    // Held above free, and room for one exempt frame on the frame's queue
+    config_write(REG_RESERVE + 4 * oversized_queue, OVERSIZED_RESERVE);
+    config_write(REG_RESERVE + 4 * frame_queue, EXEMPT_RESERVE);
+    read_register(REG_DROP_COUNT + 4 * frame_queue, drops_before);
+
+    // A maximum frame stops after three charged cells
+    arm_hold(source, CUT_HOLD_BEATS);
+    f = traffic.make_frame(source, FRAME_MAX_BYTES, 0, 1 << dest);
+    traffic.add_directed(f);
+    waited = 0;
+    while (!ingress_hold[source]) begin
+      @(posedge clk);
+      if (++waited > 2000) fail("testbench: the ingress hold did not start");
+    end
+    hold_start = cycle;
+    repeat (20) @(posedge clk);
+    read_register(REG_FREE_CELLS, free_in_hold);
+    read_register(REG_HELD_CELLS, held_in_hold);
+    if (free_in_hold != NUM_CELLS - 3 || held_in_hold != held_expected) begin
+      fail($sformatf(
+           "testbench: FREE_CELLS %0d and HELD_CELLS %0d in the hold, expected %0d and %0d",
+           free_in_hold,
+           held_in_hold,
+           NUM_CELLS - 3,
+           held_expected
+           ));
+    end
+
+    // Cut late in the hold, more than the model's order margin after the first cell, so the model
+    // decides that cell without the write in view
+    while (cycle < hold_start + CUT_WRITE_DELAY) @(posedge clk);
+    config_write(REG_RESERVE + 4 * frame_queue, cut_value);
+    write_cycle = cycle;
+    while (cycle < hold_start + CUT_HOLD_CYCLES) @(posedge clk);
+    hold_release[source] = 1'b1;
+
+    // Every cell written and nothing counted as a drop
+    wait_ingress_idle();
+    repeat (50) @(posedge clk);
+    read_register(REG_FREE_CELLS, free_stored);
+    read_register(REG_DROP_COUNT + 4 * frame_queue, drops_after);
+    cut = free_stored != NUM_CELLS - MAX_FRAME_CELLS || drops_after != drops_before;
+    figure("exempt frame at the RESERVE cut", $sformatf(
+           "RESERVE[%0d] from %0d to %0d in cycle %0d with FREE_CELLS %0d and HELD_CELLS %0d, FREE_CELLS %0d after the frame, DROP_COUNT +%0d",
+           frame_queue, EXEMPT_RESERVE, cut_value, write_cycle, free_in_hold, held_in_hold,
+           free_stored, drops_after - drops_before));
+
+    // The frame leaves once its port is released
+    pause_directed[dest] <= 1'b0;
+    wait_queue_frames(frame_queue, 0, 2000, "the frame leaving its queue");
+    wait_egress_quiet();
+    if (cut || f.delivered != (1 << dest)) begin
+      fail($sformatf(
+           "%s held after %0d beats from cycle %0d with RESERVE[%0d] cut from %0d to %0d in cycle %0d: expected all %0d cells written (FREE_CELLS %0d), DROP_COUNT[%0d] unchanged and the frame sent on port %0d, seen FREE_CELLS %0d, DROP_COUNT +%0d and the frame %s",
+           frame_name(f), CUT_HOLD_BEATS, hold_start, frame_queue, EXEMPT_RESERVE, cut_value,
+           write_cycle, MAX_FRAME_CELLS, NUM_CELLS - MAX_FRAME_CELLS, frame_queue, dest,
+           free_stored, drops_after - drops_before, (f.delivered != 0) ? "sent" : "not sent"));
+    end
+
+    config_write(REG_RESERVE + 4 * oversized_queue, 0);
+    drain();
+    check_statistics();
+    check_model();
+    pass();
+  endtask
+
   // PUSHOUT OF THE LAST COPY OF A MULTICAST FRAME
   localparam int LAST_COPY_ROUNDS = 6;
 
@@ -2403,7 +2498,8 @@ module mlw_pushout_harness
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test)) test = "none";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 0;
-    test_name = {BUILD_NAME, "_", test};
+    if (!$value$plusargs("NAME=%s", list_name)) list_name = test;
+    test_name = {BUILD_NAME, "_", list_name};
     rng = new(longint'(seed) + 5);
     setup = new(NUM_PORTS);
     scoreboard = new(NUM_PORTS, NUM_CLASSES);
@@ -2459,6 +2555,7 @@ module mlw_pushout_harness
       "protected_turnover": test_protected_turnover();
       "first_cell_raise": test_first_cell_raise();
       "last_copy_promise": test_last_copy_promise();
+      "exempt_reserve_cut": test_exempt_reserve_cut();
       default: fail($sformatf("no test named %s", test));
     endcase
   end
