@@ -106,11 +106,16 @@ Exemption is decided at every first cell, in both modes. A frame within reserve 
 charge queue's room is at least 32 cells and free covers 32 cells, the rest of every frame in flight
 and the shortfall. For a frame that is not exempt the rest includes the cells it has charged.
 
+In tail-drop mode a later cell of an exempt frame that is not charged is written while free is
+above zero, because the exemption already counted the rest of the frame. When the strict and the
+lenient views differ on a frame's exemption, its later cells take this rule in the lenient view
+only.
+
 A RESERVE write in tail-drop mode keeps what the frames in flight were admitted with:
 
 * the written queue's raise moves by the change of held that the write causes, never below zero,
-  and stays at 8,191 once it gets there. A later cell that is not charged is written while free is
-  above held less the sum of the raises;
+  and stays at 8,191 once it gets there. A later cell that is not charged and not of an exempt
+  frame is written while free is above held less the sum of the raises;
 * the written queue's shortfall is set to the owed cells of its exempt frames in flight that the
   new reserve no longer covers. After that it only falls, to the same expression, whenever the
   queue's used or owed cells change. A change in the cycle of the write sets it anew. The
@@ -706,6 +711,13 @@ first_cell_raise (V16, V8)       Pushout disabled, shared free at 64 and no othe
                                  rounds, four of them stopping with one cell written. FREE_CELLS must read
                                  NUM_CELLS - 32 once the frame has ended, its DROP_COUNT must not move, and
                                  the frame must leave whole
+exempt_reserve_cut (V16, V8)     Pushout disabled and every port paused. The RESERVE of queue
+                                 (NUM_PORTS - 1, 1) is 4,000, so held stays above free. A maximum class 0
+                                 frame from port 1 for port 2 starts exempt on a RESERVE of 64, its source
+                                 stops for 120 cycles after three cells, and 100 cycles into the stop that
+                                 RESERVE is cut to 0 or to 10 (one list line each). FREE_CELLS must read
+                                 NUM_CELLS - 32 once the frame has ended, its DROP_COUNT must not move, and
+                                 the frame must leave whole when port 2 is released
 last_copy_promise (V16, V8)      Every port paused. A two-copy frame of 20 to 31 cells heads queue (1, 0)
                                  with two maximum frames behind it, and port 2 has sent the other copy.
                                  Shared free is set to H + 1 and a shorter frame arrives for port 3. Six
@@ -715,9 +727,9 @@ last_copy_promise (V16, V8)      Every port paused. A two-copy frame of 20 to 31
 ================================ ===========================================================================
 
 ``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
-queue. first_cell_raise and last_copy_promise run with ``+verilator+error+limit+100``, so that a
-failed bound-checker assertion is printed and the test still reaches its own check. The test
-runner fails a run that prints an error line in any case.
+queue. first_cell_raise, exempt_reserve_cut and last_copy_promise run with
+``+verilator+error+limit+100``, so that a failed bound-checker assertion is printed and the test
+still reaches its own check. The test runner fails a run that prints an error line in any case.
 
 Results
 ~~~~~~~
@@ -752,6 +764,7 @@ reserve_cut_stale probe after the cut          sent                   sent
 protected_turnover protected first beat        mean 8.2, most 9       mean 8.2, most 9
 protected_turnover any port's first beat       most 37                most 21
 first_cell_raise rounds with the frame cut     0 of 8                 0 of 8
+exempt_reserve_cut frames cut, cuts to 0, 10   0 and 0                0 and 0
 last_copy_promise rounds with two pushouts     0 of 6                 0 of 6
 ============================================== ====================== ======================
 
@@ -762,6 +775,10 @@ Open findings:
 
 * In the pushout harness the model still follows many first-cell decisions that fall within its
   margins (2,217 of 5,068 in v16_hot_spot and 1,376 of 1,916 in v16_pushout_toggle).
+* In exempt_reserve_cut the frame's room of 64 cells is below the 32 cells that exemption needs
+  plus the model's reserve-room margin of 36. The model therefore leaves the frame's first cell
+  open and follows the ports, and the test rests on its own checks. With a RESERVE of 100 in place
+  of 64 the model decides all 32 cells exactly.
 
 Resolved findings:
 
@@ -795,9 +812,9 @@ Resolved findings:
   frames it flagged on V16 (frames 0:6, 5:6 and 6:6 of the first group, and 9:6 and 11:6 of the
   load behind them) were admitted at their first cells. The model then dropped each at its first
   cell after the raise of the idle reserve (cycle 3,626 in the log), because it wrote a cell that
-  is not charged only while shared free was above zero. The specification writes such a cell
-  while free is above held less the raise, so the block was right to send them. With the raise in
-  the model the test passes on both builds, and no frame of either group is lost.
+  is not charged only while shared free was above zero. These frames were not exempt, so the raise
+  rule under Reference model applies to their later cells, and the block was right to send them.
+  With the raise in the model the test passes on both builds, and no frame of either group is lost.
 * small_victims and release_during_pushout pass on V16 and V8 in these runs.
 * reserve_cut_repeat used to fail on V16 and V8 because the block added each cut's shortfall
   again. With the present RTL and the RESERVE-write rule of the specification it passes on V16,
