@@ -84,6 +84,8 @@ package mlw_ref_model_pkg;
     bit within_reserve;
     bit exempt;  // admitted on its charge queue's room
     bit exempt_open;  // exemption within the margins
+    int tail_epoch;  // enable epoch of a first cell decided in tail-drop mode, or -1
+    bit mode_open;  // the views differed on the mode at the first cell
     bit at_write;  // in flight at a RESERVE write in tail-drop mode
     int cells_written;
     int cells_charged;
@@ -192,6 +194,10 @@ package mlw_ref_model_pkg;
     int raise[];
     int shortfall[];
     longint shortfall_written[];  // cycle of the last tail-drop write to each queue
+    int raise_before[];  // raise of each queue before its last tail-drop write
+    int held_step[];  // change of held at that write
+    int written_from[];  // reserve before that write
+    int enable_epoch;  // CONTROL writes that set the pushout enable
     int frames_at_write;  // frames in flight at a write that have not ended yet
 
     // RESERVE and CONTROL writes of the whole log, in order
@@ -254,6 +260,9 @@ package mlw_ref_model_pkg;
       raise = new[num_queues];
       shortfall = new[num_queues];
       shortfall_written = new[num_queues];
+      raise_before = new[num_queues];
+      held_step = new[num_queues];
+      written_from = new[num_queues];
       pushouts_left = new[num_queues];
       unsent = new[num_queues];
       queues = new[num_queues];
@@ -291,6 +300,7 @@ package mlw_ref_model_pkg;
       end
       foreach (port_sending[p]) port_sending[p] = 1'b0;
       frames_at_write = 0;
+      enable_epoch = 0;
       held_write_cycle = -1000;
       held_before_write = 0;
       unpromised_cycle.delete();
@@ -400,7 +410,11 @@ package mlw_ref_model_pkg;
     int saved_shortfall[];
     int saved_raise[];
     longint saved_written[];
+    int saved_raise_before[];
+    int saved_held_step[];
+    int saved_written_from[];
     bit saved_enable;
+    int saved_epoch;
 
     function void open_view(int view);
       if (view == 0) return;
@@ -408,9 +422,13 @@ package mlw_ref_model_pkg;
       saved_shortfall = shortfall;
       saved_raise = raise;
       saved_written = shortfall_written;
+      saved_raise_before = raise_before;
+      saved_held_step = held_step;
+      saved_written_from = written_from;
       saved_enable = pushout_enable;
+      saved_epoch = enable_epoch;
       for (int i = next_write; i < next_write + view; i++) begin
-        if (write_queue[i] < 0) pushout_enable = write_value[i][0];
+        if (write_queue[i] < 0) set_enable(write_value[i][0]);
         else set_reserve(write_queue[i], write_value[i]);
       end
     endfunction
@@ -421,7 +439,16 @@ package mlw_ref_model_pkg;
       shortfall = saved_shortfall;
       raise = saved_raise;
       shortfall_written = saved_written;
+      raise_before = saved_raise_before;
+      held_step = saved_held_step;
+      written_from = saved_written_from;
       pushout_enable = saved_enable;
+      enable_epoch = saved_epoch;
+    endfunction
+
+    function void set_enable(bit value);
+      if (value) enable_epoch++;
+      pushout_enable = value;
     endfunction
 
     function int free_entries();
@@ -493,9 +520,27 @@ package mlw_ref_model_pkg;
       int room;
       int value;
       if (q < 0 || (shortfall[q] == 0 && now != shortfall_written[q])) return;
+      if (now == shortfall_written[q]) begin
+        settle_write(q);
+        return;
+      end
       room = (reserve[q] > used[q]) ? reserve[q] - used[q] : 0;
       value = (owed(q) > room) ? owed(q) - room : 0;
-      if (now == shortfall_written[q] || value < shortfall[q]) shortfall[q] = value;
+      if (value < shortfall[q]) shortfall[q] = value;
+    endfunction
+
+    function int shortfall_at(int q, int reserve_value);
+      int room = (reserve_value > used[q]) ? reserve_value - used[q] : 0;
+      return (owed(q) > room) ? owed(q) - room : 0;
+    endfunction
+
+    // A tail-drop write sets the shortfall, and moves the raise by the change of held plus the
+    // change of the shortfall. Owed cells that leave held for the shortfall so stay in the raise.
+    function void settle_write(int q);
+      int shortfall_old = shortfall_at(q, written_from[q]);
+      shortfall[q] = shortfall_at(q, reserve[q]);
+      if (raise[q] == RAISE_LIMIT) return;
+      raise[q] = clamp(raise_before[q] + held_step[q] + shortfall[q] - shortfall_old, 0, RAISE_LIMIT);
     endfunction
 
     function int entry_headroom_at(longint refused);
@@ -601,20 +646,38 @@ package mlw_ref_model_pkg;
       return used_view < reserve[q];
     endfunction
 
-    // A raise keeps the cells it moved into held available to the frames in flight. In tail-drop
-    // mode an exempt frame takes its uncharged cells from free, because its exemption already
-    // counted the whole rest of the frame there.
+    // In tail-drop mode a frame that is not exempt is charged only while its charge queue has room,
+    // so it never takes reserve that an exempt frame in flight is owed.
+    function bit charge_open(mlw_model_frame f, bit exempt_view, int bias);
+      int room;
+      if (!f.within_reserve || !reserve_open(f.charge_queue, bias)) return 1'b0;
+      if (pushout_enable || exempt_view) return 1'b1;
+      room = reserve_room(f.charge_queue);
+      if (f.exempt) room += frame_rest(f);
+      return room + bias * room_margin > 0;
+    endfunction
+
+    // The exemption counted the whole rest of the frame in free, and later first cells keep it
+    // counted only while pushout stays disabled.
+    function bit free_rule(mlw_model_frame f, bit exempt_view, int bias);
+      if (!exempt_view || pushout_enable) return 1'b0;
+      if (f.mode_open && bias != 0) return bias > 0;
+      return f.tail_epoch == enable_epoch;
+    endfunction
+
+    // A raise keeps the cells it moved into held available to the frames in flight
     function bit evaluate_cell(mlw_model_frame f, int bias);
       int free_view = free_view_of(bias);
       bit exempt_view = (f.exempt_open && bias != 0) ? bias > 0 : f.exempt;
-      if (f.within_reserve && reserve_open(f.charge_queue, bias) && free_view > 0) return 1'b1;
-      if (exempt_view && !pushout_enable) return free_view > 0;
+      if (charge_open(f, exempt_view, bias) && free_view > 0) return 1'b1;
+      if (free_rule(f, exempt_view, bias)) return free_view > 0;
       return free_view - held_cells() + raise_total() > 0;
     endfunction
 
     function void write_cell(mlw_model_frame f);
       bit charge;
-      charge = f.within_reserve && used[f.charge_queue] < reserve[f.charge_queue] && free_cells > 0;
+      charge = f.within_reserve && used[f.charge_queue] < reserve[f.charge_queue] && free_cells > 0 &&
+          (pushout_enable || f.exempt || reserve_room(f.charge_queue) > 0);
       f.charged.push_back(charge);
       if (charge) begin
         used[f.charge_queue]++;
@@ -661,6 +724,7 @@ package mlw_ref_model_pkg;
       foreach (shortfall[q]) begin
         raise[q] = 0;
         shortfall[q] = 0;
+        shortfall_written[q] = -1000;
       end
     endfunction
 
@@ -730,6 +794,7 @@ package mlw_ref_model_pkg;
       bit write_strict, write_loose, write;
       bit exempt, exempt_strict, exempt_loose;
       bit short_strict, short_loose, short_own;
+      bit mode_on, mode_off;
       int seen;
       f.key = event_in.frame;
       f.port = event_in.port;
@@ -751,10 +816,14 @@ package mlw_ref_model_pkg;
       short_loose = 1'b0;
       exempt_strict = 1'b1;
       exempt_loose = 1'b0;
+      mode_on = 1'b0;
+      mode_off = 1'b0;
       for (int view = 0; view < views(); view++) begin
         int mask_view;
         bit write_view, exempt_view, short_view;
         open_view(view);
+        if (pushout_enable) mode_on = 1'b1;
+        else mode_off = 1'b1;
         evaluate_first(f, -1, mask_view, write_view, exempt_view, short_view);
         mask_strict &= mask_view;
         write_strict &= write_view;
@@ -822,6 +891,8 @@ package mlw_ref_model_pkg;
       f.copy_mask = mask;
       f.exempt = exempt;
       f.exempt_open = exempt_strict != exempt_loose;
+      f.tail_epoch = pushout_enable ? -1 : enable_epoch;
+      f.mode_open = mode_on && mode_off;
       f.within_reserve = 1'b1;
       for (int p = 0; p < num_ports; p++) begin
         int q;
@@ -1219,15 +1290,14 @@ package mlw_ref_model_pkg;
     function void apply_config(int addr, int data);
       if (tracing()) $display("model cycle %0d: write %04h with %0d", now, addr, data);
       if (is_view_write(addr) && next_write < write_cycle.size()) next_write++;
-      if (addr == REG_CONTROL) pushout_enable = data[0];
+      if (addr == REG_CONTROL) set_enable(data[0]);
       else if (addr >= REG_CLASS_LIMIT && addr < REG_CLASS_LIMIT + 4 * num_classes)
         class_limit[(addr-REG_CLASS_LIMIT)/4] = data & COUNT_MASK;
       else if (addr >= REG_RESERVE && addr < REG_RESERVE + 4 * num_queues)
         write_reserve((addr - REG_RESERVE) / 4, data & COUNT_MASK);
     endfunction
 
-    // In tail-drop mode a write keeps what the frames in flight were admitted with. A write moves
-    // its queue's raise by the change of held and replaces its shortfall.
+    // In tail-drop mode a write keeps what the frames in flight were admitted with
     function void write_reserve(int q, int value);
       if (now > held_write_cycle + longint'(TRIGGER_LAG)) held_before_write = 0;
       if (held_cells() > held_before_write) held_before_write = held_cells();
@@ -1252,13 +1322,17 @@ package mlw_ref_model_pkg;
     function void set_reserve(int q, int value);
       int held_before = (reserve[q] > used[q]) ? reserve[q] - used[q] : 0;
       int held_after = (value > used[q]) ? value - used[q] : 0;
-      int owed_now = owed(q);
+      written_from[q] = reserve[q];
       reserve[q] = value;
-      if (pushout_enable) shortfall[q] = 0;
+      if (pushout_enable) begin
+        shortfall[q] = 0;
+        shortfall_written[q] = -1000;
+      end
       if (pushout_enable || arriving.size() == 0) return;
-      if (raise[q] != RAISE_LIMIT) raise[q] = clamp(raise[q] + held_after - held_before, 0, RAISE_LIMIT);
-      shortfall[q] = (owed_now > held_after) ? owed_now - held_after : 0;
+      raise_before[q] = raise[q];
+      held_step[q] = held_after - held_before;
       shortfall_written[q] = now;
+      settle_write(q);
     endfunction
 
     function void check_register(mlw_model_event event_in);
