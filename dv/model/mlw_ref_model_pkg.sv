@@ -33,6 +33,7 @@ package mlw_ref_model_pkg;
   localparam int TRIGGER_LAG = 2;
   localparam int MULTICAST_FREE_LAG = 8;  // pushout of a multicast copy to its free, not specified
   localparam int RAISE_LIMIT = 8191;  // a raise that reaches it stays there
+  localparam int ENTRY_VIEW_REST = 4;  // shared entries that a first cell's check misses at rest
 
   typedef enum int {
     EV_INGRESS_CELL,
@@ -1102,7 +1103,9 @@ package mlw_ref_model_pkg;
         if (!pushout_enable) return;
         victim = victim_queue();
         if (key_of(victim, 0) <= 0) return;
-        if (shared_free() > cell_headroom && shared_entries() > entry_headroom_at(entry_refused)) return;
+        if (shared_free() > cell_headroom &&
+            shared_entries() - ENTRY_VIEW_REST > entry_headroom_at(entry_refused))
+          return;
         longest = len[exact_max(0)];
         victim_ratio_sum += (longest > 0) ? real'(len[victim]) / real'(longest) : 1.0;
         victim_ratio_count++;
@@ -1132,12 +1135,13 @@ package mlw_ref_model_pkg;
     // pushout then takes the copy behind it.
     // The block may still hold the cells and entries of frames that the model dropped at open
     // decisions, so its trigger can hold while the model's own shared pools are above the margin.
+    // The entry trigger sees shared entries as a first cell's check does, up to the entry lag low.
     function bit follow_trigger();
       int shared_low = clamp(free_cells - ghost_cells - held_cells(), 0, num_cells);
       int entries_low = clamp(shared_entries() - ghost_entries, 0, num_cells);
       return pushout_enable &&
           (shared_low <= cell_headroom + cell_margin ||
-           entries_low <= entry_headroom_at(entry_refused_view) + entry_margin);
+           entries_low <= entry_headroom_at(entry_refused_view) + entry_margin + entry_lag);
     endfunction
 
     // The heaviest queue whose next removable copy never left, or -1
@@ -1218,9 +1222,10 @@ package mlw_ref_model_pkg;
 
     // The block's pushout takes the first copy of the queue that never left, because the copy
     // ahead of it may already have been dequeued without its first beat at the port. A pushout
-    // needs shared free plus the promised cells at most H, or the same for entries at H_e. The
-    // model frees a pushed copy's cells at once, which stands for the promise, so its shared free
-    // less the cells of frames dropped at open decisions may exceed H by the free-cell margin only.
+    // needs shared free plus the promised cells at most H, or shared entries at most H_e as a
+    // first cell's check sees them, which may be the entry lag below the model's. The model frees a
+    // pushed copy's cells at once, which stands for the promise, so its shared free less the cells
+    // of frames dropped at open decisions may exceed H by the free-cell margin only.
     // The trigger may still see held from before a RESERVE write of the last few cycles, and may
     // not yet count a frame freed by a recent pushout that promised none.
     function void pushout_event(mlw_model_event event_in);
@@ -1241,12 +1246,12 @@ package mlw_ref_model_pkg;
                  arriving.size());
       end
       if (shared_low > cell_headroom + cell_margin &&
-          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin) begin
+          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin + entry_lag) begin
         pushouts_above_headroom++;
         if (shared_low > worst_pushout_shared_free) worst_pushout_shared_free = shared_low;
         if (pushouts_above_headroom <= 16) begin
           failures.push_back($sformatf(
-                             "cycle %0d: pushout of queue %0d with shared free at least %0d and shared entries %0d, above H %0d and H_e %0d by more than the margins",
+                             "cycle %0d: pushout of queue %0d with shared free at least %0d and shared entries %0d, above H %0d and H_e %0d by more than the margins and the entry lag",
                              event_in.cycle,
                              q,
                              shared_low,
