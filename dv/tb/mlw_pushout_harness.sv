@@ -2196,6 +2196,284 @@ module mlw_pushout_harness
     pass();
   endtask
 
+  // EXEMPT FRAMES, OWED RESERVE AND RAISES UNDER TAIL DROP
+  localparam int STEP_GAP = 40;  // past every cell decision of the step before
+  localparam int BULK_SPARE = 400;  // left for the frames sent one at a time
+  localparam int OWED_RESERVE = 40;
+  localparam int LOW_FREE = 120;  // free cells of owed_room
+  localparam int INTERLUDE_FREE = 83;  // free cells of pushout_interlude
+  localparam int RAISE_SHARED_FREE = 32;  // shared free of lowered_raise
+  localparam int RAISE_HOLD_CELLS = 22;
+
+  string case_findings[$];
+
+  function automatic void note_finding(string text);
+    $display("finding: %s", text);
+    case_findings.push_back(text);
+  endfunction
+
+  task automatic zero_protected_reserves();
+    for (int p = 0; p < NUM_PORTS; p++) config_write(REG_RESERVE + 4 * queue_of(p, NUM_CLASSES - 1), 0);
+  endtask
+
+  // Maximum frames from half the sources, then frames one at a time until FREE_CELLS reads the
+  // target. Held must be zero, so that no frame is refused on the way.
+  task automatic fill_free(int target, int class_id);
+    int free_cells;
+    int value;
+    int frames;
+    int source = NUM_PORTS - 1;
+    traffic.paced = 1'b0;
+    read_register(REG_FREE_CELLS, free_cells);
+    frames = (free_cells - target - BULK_SPARE) / MAX_FRAME_CELLS;
+    for (int i = 0; i < frames; i++) begin
+      fill(NUM_PORTS / 2 + i % (NUM_PORTS / 2), 1, FRAME_MAX_BYTES, class_id, i % NUM_PORTS);
+    end
+    wait_ingress_idle();
+    repeat (50) @(posedge clk);
+    read_register(REG_FREE_CELLS, free_cells);
+    while (free_cells > target) begin
+      int cells = (free_cells - target > MAX_FRAME_CELLS) ? MAX_FRAME_CELLS : free_cells - target;
+      fill(source, 1, cells * FRAME_CELL_BYTES, class_id, source);
+      wait_ingress_idle();
+      repeat (30) @(posedge clk);
+      read_register(REG_FREE_CELLS, value);
+      if (value != free_cells - cells) begin
+        fail($sformatf("testbench: FREE_CELLS %0d after a %0d-cell fill frame at %0d", value, cells,
+                       free_cells));
+      end
+      free_cells = value;
+    end
+  endtask
+
+  task automatic wait_received(mlw_frame f);
+    int waited = 0;
+    while (!f.received) begin
+      @(posedge clk);
+      if (++waited > 5000) fail($sformatf("testbench: %s did not reach its tlast", frame_name(f)));
+    end
+    repeat (STEP_GAP) @(posedge clk);
+  endtask
+
+  // A maximum class 0 frame whose source stops after a number of cells
+  task automatic start_held(output mlw_frame f, input int port, input int dest, input int cells);
+    int waited = 0;
+    arm_hold(port, 8 * cells);
+    f = traffic.make_frame(port, FRAME_MAX_BYTES, 0, 1 << dest);
+    traffic.add_directed(f);
+    while (!ingress_hold[port]) begin
+      @(posedge clk);
+      if (++waited > 2000) fail("testbench: the ingress hold did not start");
+    end
+    repeat (STEP_GAP) @(posedge clk);
+  endtask
+
+  task automatic finish_held(mlw_frame f);
+    hold_release[f.port] = 1'b1;
+    wait_received(f);
+  endtask
+
+  task automatic send_whole(output mlw_frame f, input int port, input int dest);
+    f = traffic.make_frame(port, FRAME_MAX_BYTES, 0, 1 << dest);
+    traffic.add_directed(f);
+    wait_received(f);
+  endtask
+
+  // FREE_CELLS and HELD_CELLS against the values the rules give, -1 for either not checked
+  task automatic expect_pool(string step, int free_expected, int held_expected);
+    int free_cells;
+    int held_cells;
+    read_register(REG_FREE_CELLS, free_cells);
+    read_register(REG_HELD_CELLS, held_cells);
+    $display("cycle %0d, %s: FREE_CELLS %0d, HELD_CELLS %0d", cycle, step, free_cells, held_cells);
+    if ((free_expected >= 0 && free_cells != free_expected) ||
+        (held_expected >= 0 && held_cells != held_expected)) begin
+      note_finding($sformatf("%s: FREE_CELLS %0d and HELD_CELLS %0d, expected %s and %s", step,
+                             free_cells, held_cells,
+                             (free_expected >= 0) ? $sformatf("%0d", free_expected) : "any",
+                             (held_expected >= 0) ? $sformatf("%0d", held_expected) : "any"));
+    end
+  endtask
+
+  task automatic read_drops(input int q, output int value);
+    read_register(REG_DROP_COUNT + 4 * q, value);
+  endtask
+
+  // Every frame the rules keep must leave whole, with its queue's DROP_COUNT unchanged
+  task automatic expect_whole(mlw_frame f, int drops_before);
+    int q = queue_of($clog2(f.dest), f.class_id);
+    int drops_after;
+    read_drops(q, drops_after);
+    if (f.delivered != f.dest || drops_after != drops_before) begin
+      note_finding($sformatf("%s: expected whole, seen %s and DROP_COUNT[%0d] +%0d", frame_name(f),
+                             (f.delivered != 0) ? "sent" : "not sent", q, drops_after - drops_before));
+    end
+  endtask
+
+  task automatic close_case();
+    if (case_findings.size() != 0) begin
+      fail($sformatf("%0d findings, first: %s", case_findings.size(), case_findings[0]));
+    end
+    check_statistics();
+    check_model();
+    pass();
+  endtask
+
+  // A frame that is not exempt charges its charge queue only while the queue has room, so it
+  // leaves the exempt frame's owed cells in held and the next frame is refused.
+  task automatic test_owed_room();
+    int far_queue = queue_of(6, 0);
+    int near_queue = queue_of(2, 0);
+    int refused_queue = queue_of(5, 0);
+    int drops_far;
+    int drops_near;
+    int drops_refused;
+    int drops_after;
+    mlw_frame far_exempt;
+    mlw_frame near_exempt;
+    mlw_frame charged;
+    mlw_frame refused;
+    start_paused_tail_drop(400_000);
+    zero_protected_reserves();
+    fill_free(LOW_FREE, 1);
+    config_write(REG_RESERVE + 4 * near_queue, OWED_RESERVE);
+    config_write(REG_RESERVE + 4 * far_queue, OWED_RESERVE);
+    repeat (STEP_GAP) @(posedge clk);
+    expect_pool("configured", LOW_FREE, 2 * OWED_RESERVE);
+    read_drops(far_queue, drops_far);
+    read_drops(near_queue, drops_near);
+    read_drops(refused_queue, drops_refused);
+
+    // Two exempt frames stop after one and three cells
+    start_held(far_exempt, 0, 6, 1);
+    start_held(near_exempt, 1, 2, 3);
+    expect_pool("exempt frames held", LOW_FREE - 4, 2 * OWED_RESERVE - 4);
+
+    // Room 8 on the near queue, so 8 charged cells and 24 from shared free
+    send_whole(charged, 3, 2);
+    expect_pool("frame within reserve sent", LOW_FREE - 36, 2 * OWED_RESERVE - 12);
+
+    // Shared free 16 is below the 32 that a new frame needs
+    send_whole(refused, 4, 5);
+    read_drops(refused_queue, drops_after);
+    expect_pool("frame refused", LOW_FREE - 36, -1);
+    if (drops_after != drops_refused + 1) begin
+      note_finding($sformatf("%s: expected refused at its first cell, DROP_COUNT[%0d] +%0d",
+                             frame_name(refused), refused_queue, drops_after - drops_refused));
+    end
+
+    // The exempt frames finish on the cells owed to them
+    finish_held(near_exempt);
+    finish_held(far_exempt);
+    expect_pool("exempt frames ended", LOW_FREE - 3 * MAX_FRAME_CELLS, OWED_RESERVE - MAX_FRAME_CELLS);
+    drain();
+    expect_whole(far_exempt, drops_far);
+    expect_whole(near_exempt, drops_near);
+    expect_whole(charged, drops_near);
+    figure("owed_room frames whole, refused frame", $sformatf(
+           "%0d of 3, %s", int'(far_exempt.delivered != 0) + int'(near_exempt.delivered != 0) +
+           int'(charged.delivered != 0), (refused.delivered != 0) ? "sent" : "refused"));
+    close_case();
+  endtask
+
+  // A lowering after a raise takes back only the held change that the shortfall does not keep,
+  // so a frame that relies on the raise still has its budget.
+  task automatic test_lowered_raise();
+    int large_queue = queue_of(NUM_PORTS - 1, 1);
+    int raised_queue = queue_of(2, 0);
+    int other_queue = queue_of(4, 0);
+    int large_reserve = NUM_CELLS - RAISE_SHARED_FREE - PROTECTED_RESERVE * NUM_PORTS;
+    int drops_raised;
+    int drops_other;
+    int free_cells;
+    mlw_frame other;
+    mlw_frame exempt;
+    start_paused_tail_drop(200_000);
+    traffic.paced = 1'b0;
+    config_write(REG_RESERVE + 4 * large_queue, large_reserve);
+    repeat (STEP_GAP) @(posedge clk);
+    expect_pool("configured", NUM_CELLS, NUM_CELLS - RAISE_SHARED_FREE);
+    read_drops(raised_queue, drops_raised);
+    read_drops(other_queue, drops_other);
+
+    // A frame on shared free stops 10 cells short
+    start_held(other, 3, 4, RAISE_HOLD_CELLS);
+    free_cells = NUM_CELLS - RAISE_HOLD_CELLS;
+    expect_pool("frame on shared free held", free_cells, NUM_CELLS - RAISE_SHARED_FREE);
+
+    // Raise, an exempt frame on it, and the lowering
+    config_write(REG_RESERVE + 4 * raised_queue, OWED_RESERVE);
+    repeat (STEP_GAP) @(posedge clk);
+    expect_pool("raised", free_cells, NUM_CELLS - RAISE_SHARED_FREE + OWED_RESERVE);
+    start_held(exempt, 1, 2, 3);
+    free_cells -= 3;
+    expect_pool("exempt frame held", free_cells, NUM_CELLS - RAISE_SHARED_FREE + OWED_RESERVE - 3);
+    config_write(REG_RESERVE + 4 * raised_queue, 0);
+    repeat (STEP_GAP) @(posedge clk);
+    expect_pool("lowered", free_cells, NUM_CELLS - RAISE_SHARED_FREE);
+
+    // The exempt frame's 29 cells come from free, the other frame's 10 from the raise
+    finish_held(exempt);
+    finish_held(other);
+    expect_pool("both frames ended", NUM_CELLS - 2 * MAX_FRAME_CELLS, NUM_CELLS - RAISE_SHARED_FREE);
+    drain();
+    expect_whole(exempt, drops_raised);
+    expect_whole(other, drops_other);
+    figure("lowered_raise frames whole", $sformatf(
+           "%0d of 2", int'(exempt.delivered != 0) + int'(other.delivered != 0)));
+    close_case();
+  endtask
+
+  // Pushout enabled for a moment while an exempt frame is held. The frame loses the free rule, so
+  // its uncovered cells cannot take what a later exempt frame was admitted on.
+  task automatic test_pushout_interlude();
+    int far_queue = queue_of(6, 0);
+    int near_queue = queue_of(2, 0);
+    int shared_queue = queue_of(5, 0);
+    int drops_far;
+    int drops_shared;
+    mlw_frame near_exempt;
+    mlw_frame far_exempt;
+    mlw_frame shared;
+    start_paused_tail_drop(400_000);
+    zero_protected_reserves();
+
+    // Protected-class frames keep key[Max] at zero, so no pushout can run
+    fill_free(INTERLUDE_FREE, NUM_CLASSES - 1);
+    config_write(REG_RESERVE + 4 * near_queue, OWED_RESERVE);
+    config_write(REG_RESERVE + 4 * far_queue, OWED_RESERVE);
+    repeat (STEP_GAP) @(posedge clk);
+    expect_pool("configured", INTERLUDE_FREE, 2 * OWED_RESERVE);
+    read_drops(far_queue, drops_far);
+    read_drops(shared_queue, drops_shared);
+
+    start_held(near_exempt, 1, 2, 3);
+    expect_pool("exempt frame held", INTERLUDE_FREE - 3, 2 * OWED_RESERVE - 3);
+
+    // The lowering in pushout mode leaves no shortfall and no raise
+    config_write(REG_CONTROL, 1);
+    config_write(REG_RESERVE + 4 * near_queue, 0);
+    config_write(REG_CONTROL, 0);
+    repeat (STEP_GAP) @(posedge clk);
+    expect_pool("lowered in pushout mode", INTERLUDE_FREE - 3, OWED_RESERVE);
+
+    start_held(far_exempt, 0, 6, 1);
+    send_whole(shared, 4, 5);
+    expect_pool("frame on shared free sent", INTERLUDE_FREE - 4 - MAX_FRAME_CELLS, OWED_RESERVE - 1);
+
+    // The first frame may be cut, the second must finish
+    finish_held(near_exempt);
+    finish_held(far_exempt);
+    expect_pool("exempt frames ended", -1, OWED_RESERVE - MAX_FRAME_CELLS);
+    drain();
+    expect_whole(far_exempt, drops_far);
+    expect_whole(shared, drops_shared);
+    figure("pushout_interlude frames whole, first exempt frame", $sformatf(
+           "%0d of 2, %s", int'(far_exempt.delivered != 0) + int'(shared.delivered != 0),
+           (near_exempt.delivered != 0) ? "sent" : "cut"));
+    close_case();
+  endtask
+
   // PUSHOUT OF THE LAST COPY OF A MULTICAST FRAME
   localparam int LAST_COPY_ROUNDS = 6;
 
@@ -2556,6 +2834,9 @@ module mlw_pushout_harness
       "first_cell_raise": test_first_cell_raise();
       "last_copy_promise": test_last_copy_promise();
       "exempt_reserve_cut": test_exempt_reserve_cut();
+      "owed_room": test_owed_room();
+      "lowered_raise": test_lowered_raise();
+      "pushout_interlude": test_pushout_interlude();
       default: fail($sformatf("no test named %s", test));
     endcase
   end
