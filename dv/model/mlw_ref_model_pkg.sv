@@ -196,7 +196,6 @@ package mlw_ref_model_pkg;
     int shortfall[];
     longint shortfall_written[];  // cycle of the last tail-drop write to each queue
     int raise_before[];  // raise of each queue before its last tail-drop write
-    int held_step[];  // change of held at that write
     int written_from[];  // reserve before that write
     int enable_epoch;  // CONTROL writes that set the pushout enable
     int frames_at_write;  // frames in flight at a write that have not ended yet
@@ -262,7 +261,6 @@ package mlw_ref_model_pkg;
       shortfall = new[num_queues];
       shortfall_written = new[num_queues];
       raise_before = new[num_queues];
-      held_step = new[num_queues];
       written_from = new[num_queues];
       pushouts_left = new[num_queues];
       unsent = new[num_queues];
@@ -412,7 +410,6 @@ package mlw_ref_model_pkg;
     int saved_raise[];
     longint saved_written[];
     int saved_raise_before[];
-    int saved_held_step[];
     int saved_written_from[];
     bit saved_enable;
     int saved_epoch;
@@ -424,7 +421,6 @@ package mlw_ref_model_pkg;
       saved_raise = raise;
       saved_written = shortfall_written;
       saved_raise_before = raise_before;
-      saved_held_step = held_step;
       saved_written_from = written_from;
       saved_enable = pushout_enable;
       saved_epoch = enable_epoch;
@@ -441,7 +437,6 @@ package mlw_ref_model_pkg;
       raise = saved_raise;
       shortfall_written = saved_written;
       raise_before = saved_raise_before;
-      held_step = saved_held_step;
       written_from = saved_written_from;
       pushout_enable = saved_enable;
       enable_epoch = saved_epoch;
@@ -483,9 +478,27 @@ package mlw_ref_model_pkg;
       return frame_rest(f) + f.cells_charged;
     endfunction
 
-    function int tail_rest();
+    // While an exempt frame that is not a tail-drop frame is in flight, the tail-drop check also
+    // counts the rests of the exempt frames, because such a frame no longer writes from free alone.
+    function int tail_rest(int bias);
       int sum = 0;
-      foreach (arriving[i]) if (!arriving[i].exempt) sum += shared_rest(arriving[i]);
+      int exempt_sum = 0;
+      bit surely = 1'b0;
+      bit maybe = 1'b0;
+      foreach (arriving[i]) begin
+        mlw_model_frame f = arriving[i];
+        if (!f.exempt) begin
+          sum += shared_rest(f);
+          continue;
+        end
+        exempt_sum += frame_rest(f);
+        if (f.tail_epoch != enable_epoch) begin
+          maybe = 1'b1;
+          if (!f.mode_open) surely = 1'b1;
+        end
+        if (f.mode_open) maybe = 1'b1;
+      end
+      if ((bias < 0) ? maybe : surely) sum += exempt_sum;
       return sum;
     endfunction
 
@@ -535,13 +548,19 @@ package mlw_ref_model_pkg;
       return (owed(q) > room) ? owed(q) - room : 0;
     endfunction
 
+    // Held plus shortfall of q under one reserve
+    function int raise_term(int q, int reserve_value);
+      int room = (reserve_value > used[q]) ? reserve_value - used[q] : 0;
+      return (owed(q) > room) ? owed(q) : room;
+    endfunction
+
     // A tail-drop write sets the shortfall, and moves the raise by the change of held plus the
     // change of the shortfall. Owed cells that leave held for the shortfall so stay in the raise.
     function void settle_write(int q);
-      int shortfall_old = shortfall_at(q, written_from[q]);
       shortfall[q] = shortfall_at(q, reserve[q]);
       if (raise[q] == RAISE_LIMIT) return;
-      raise[q] = clamp(raise_before[q] + held_step[q] + shortfall[q] - shortfall_old, 0, RAISE_LIMIT);
+      raise[q] = clamp(raise_before[q] + raise_term(q, reserve[q]) - raise_term(q, written_from[q]), 0,
+                       RAISE_LIMIT);
     endfunction
 
     function int entry_headroom_at(longint refused);
@@ -574,7 +593,7 @@ package mlw_ref_model_pkg;
                                0, num_cells);
       int shared_entries_view = clamp(entries_view - held_entries() - ((bias < 0) ? entry_lag : 0),
                                       0, num_cells);
-      int rest_view = clamp(tail_rest() - bias * tail_margin, 0, num_cells);
+      int rest_view = clamp(tail_rest(bias) - bias * tail_margin, 0, num_cells);
       int flight_view = clamp(flight_rest() - bias * tail_margin, 0, num_cells);
       int max_key_view = key_of(exact_max(bias * length_margin), bias * length_margin);
       int taken = 0;
@@ -658,8 +677,9 @@ package mlw_ref_model_pkg;
       return room + bias * room_margin > 0;
     endfunction
 
-    // The exemption counted the whole rest of the frame in free, and later first cells keep it
-    // counted only while pushout stays disabled.
+    // An exempt tail-drop frame, decided in tail-drop mode with pushout never enabled since, writes
+    // from free, because its exemption counted the whole rest of the frame there and later first
+    // cells keep that rest counted.
     function bit free_rule(mlw_model_frame f, bit exempt_view, int bias);
       if (!exempt_view || pushout_enable) return 1'b0;
       if (f.mode_open && bias != 0) return bias > 0;
@@ -850,7 +870,7 @@ package mlw_ref_model_pkg;
           free_cells,
           held_cells(),
           shared_free(),
-          tail_rest(),
+          tail_rest(0),
           shortfall_total(),
           key_of(
               exact_max(0), 0
@@ -1325,8 +1345,6 @@ package mlw_ref_model_pkg;
     endfunction
 
     function void set_reserve(int q, int value);
-      int held_before = (reserve[q] > used[q]) ? reserve[q] - used[q] : 0;
-      int held_after = (value > used[q]) ? value - used[q] : 0;
       written_from[q] = reserve[q];
       reserve[q] = value;
       if (pushout_enable) begin
@@ -1335,7 +1353,6 @@ package mlw_ref_model_pkg;
       end
       if (pushout_enable || arriving.size() == 0) return;
       raise_before[q] = raise[q];
-      held_step[q] = held_after - held_before;
       shortfall_written[q] = now;
       settle_write(q);
     endfunction
