@@ -2310,6 +2310,16 @@ module mlw_pushout_harness
     end
   endtask
 
+  task automatic expect_refused(mlw_frame f, int drops_before);
+    int q = queue_of($clog2(f.dest), f.class_id);
+    int drops_after;
+    read_drops(q, drops_after);
+    if (drops_after != drops_before + 1) begin
+      note_finding($sformatf("%s: expected refused at its first cell, DROP_COUNT[%0d] +%0d",
+                             frame_name(f), q, drops_after - drops_before));
+    end
+  endtask
+
   task automatic close_case();
     if (case_findings.size() != 0) begin
       fail($sformatf("%0d findings, first: %s", case_findings.size(), case_findings[0]));
@@ -2328,7 +2338,6 @@ module mlw_pushout_harness
     int drops_far;
     int drops_near;
     int drops_refused;
-    int drops_after;
     mlw_frame far_exempt;
     mlw_frame near_exempt;
     mlw_frame charged;
@@ -2355,12 +2364,8 @@ module mlw_pushout_harness
 
     // Shared free 16 is below the 32 that a new frame needs
     send_whole(refused, 4, 5);
-    read_drops(refused_queue, drops_after);
     expect_pool("frame refused", LOW_FREE - 36, -1);
-    if (drops_after != drops_refused + 1) begin
-      note_finding($sformatf("%s: expected refused at its first cell, DROP_COUNT[%0d] +%0d",
-                             frame_name(refused), refused_queue, drops_after - drops_refused));
-    end
+    expect_refused(refused, drops_refused);
 
     // The exempt frames finish on the cells owed to them
     finish_held(near_exempt);
@@ -2424,17 +2429,18 @@ module mlw_pushout_harness
     close_case();
   endtask
 
-  // Pushout enabled for a moment while an exempt frame is held. The frame loses the free rule, so
-  // its uncovered cells cannot take what a later exempt frame was admitted on.
+  // Pushout enabled for a moment while an exempt frame is held. That frame is no longer a tail-drop
+  // frame, so it loses the free rule, and while it is in flight a new frame that is not exempt
+  // needs shared free for the rests of the exempt frames as well.
   task automatic test_pushout_interlude();
     int far_queue = queue_of(6, 0);
     int near_queue = queue_of(2, 0);
-    int shared_queue = queue_of(5, 0);
+    int refused_queue = queue_of(5, 0);
     int drops_far;
-    int drops_shared;
+    int drops_refused;
     mlw_frame near_exempt;
     mlw_frame far_exempt;
-    mlw_frame shared;
+    mlw_frame refused;
     start_paused_tail_drop(400_000);
     zero_protected_reserves();
 
@@ -2445,7 +2451,7 @@ module mlw_pushout_harness
     repeat (STEP_GAP) @(posedge clk);
     expect_pool("configured", INTERLUDE_FREE, 2 * OWED_RESERVE);
     read_drops(far_queue, drops_far);
-    read_drops(shared_queue, drops_shared);
+    read_drops(refused_queue, drops_refused);
 
     start_held(near_exempt, 1, 2, 3);
     expect_pool("exempt frame held", INTERLUDE_FREE - 3, 2 * OWED_RESERVE - 3);
@@ -2457,9 +2463,11 @@ module mlw_pushout_harness
     repeat (STEP_GAP) @(posedge clk);
     expect_pool("lowered in pushout mode", INTERLUDE_FREE - 3, OWED_RESERVE);
 
+    // Shared free 40 is below 32 plus the exempt rests of 29 and 31
     start_held(far_exempt, 0, 6, 1);
-    send_whole(shared, 4, 5);
-    expect_pool("frame on shared free sent", INTERLUDE_FREE - 4 - MAX_FRAME_CELLS, OWED_RESERVE - 1);
+    send_whole(refused, 4, 5);
+    expect_pool("frame refused", INTERLUDE_FREE - 4, OWED_RESERVE - 1);
+    expect_refused(refused, drops_refused);
 
     // The first frame may be cut, the second must finish
     finish_held(near_exempt);
@@ -2467,10 +2475,9 @@ module mlw_pushout_harness
     expect_pool("exempt frames ended", -1, OWED_RESERVE - MAX_FRAME_CELLS);
     drain();
     expect_whole(far_exempt, drops_far);
-    expect_whole(shared, drops_shared);
-    figure("pushout_interlude frames whole, first exempt frame", $sformatf(
-           "%0d of 2, %s", int'(far_exempt.delivered != 0) + int'(shared.delivered != 0),
-           (near_exempt.delivered != 0) ? "sent" : "cut"));
+    figure("pushout_interlude second exempt frame, refused frame, first exempt frame", $sformatf(
+           "%s, %s, %s", (far_exempt.delivered != 0) ? "sent" : "cut",
+           (refused.delivered != 0) ? "sent" : "refused", (near_exempt.delivered != 0) ? "sent" : "cut"));
     close_case();
   endtask
 
