@@ -106,21 +106,36 @@ Exemption is decided at every first cell, in both modes. A frame within reserve 
 charge queue's room is at least 32 cells and free covers 32 cells, the rest of every frame in flight
 and the shortfall. For a frame that is not exempt the rest includes the cells it has charged.
 
-In tail-drop mode a later cell of an exempt frame that is not charged is written while free is
-above zero, because the exemption already counted the rest of the frame. When the strict and the
-lenient views differ on a frame's exemption, its later cells take this rule in the lenient view
-only.
+In tail-drop mode a frame within reserve that is not exempt is charged only while its charge queue's
+room is above zero as well as used below reserve, at its first cell and at later cells alike. It
+therefore leaves the cells owed to the exempt frames in flight in held, and its other cells follow
+the rules for cells that are not charged. The room of this check is moved by the reserve-room
+margin, as that of exemption is.
+
+A tail-drop frame is one whose first cell was decided in tail-drop mode and for which pushout has
+not been enabled since. The model counts the CONTROL writes that set the pushout enable, each view
+counting the writes it applies, and a frame keeps the count of its first cell. In tail-drop mode a
+later cell of an exempt tail-drop frame that is not charged is written while free is above zero,
+and any other uncharged later cell takes the raise rule below. While an exempt frame that is not a
+tail-drop frame is in flight, the tail-drop check of a first cell also counts the rest of every
+exempt frame in flight. When the strict and the lenient views differ on a frame's exemption or on
+the mode of its first cell, its later cells take the free rule in the lenient view only, and the
+strict view counts the exempt rests whenever such a frame may be in flight.
 
 A RESERVE write in tail-drop mode keeps what the frames in flight were admitted with:
 
-* the written queue's raise moves by the change of held that the write causes, never below zero,
-  and stays at 8,191 once it gets there. A later cell that is not charged and not of an exempt
-  frame is written while free is above held less the sum of the raises;
 * the written queue's shortfall is set to the owed cells of its exempt frames in flight that the
   new reserve no longer covers. After that it only falls, to the same expression, whenever the
-  queue's used or owed cells change. A change in the cycle of the write sets it anew. The
-  shortfalls of different queues add up, and first cells that take the tail-drop check, and the
-  free-cell condition of exemption, need the sum;
+  queue's used or owed cells change. The shortfalls of different queues add up, and first cells
+  that take the tail-drop check, and the free-cell condition of exemption, need the sum;
+* the written queue's raise moves by the change of ``max(reserve - used, owed, 0)`` from the old
+  reserve to the new one, which is the change of held plus the change of the shortfall. A lowering
+  that moves owed cells into the shortfall therefore leaves them in the raise. The raise never
+  falls below zero and stays at 8,191 once it gets there. A later cell that is not charged and
+  does not take the free rule above is written while free is above held less the sum of the
+  raises;
+* a change of the queue's used or owed cells in the cycle of the write settles both the shortfall
+  and the raise again, with used and owed as they are after that cycle;
 * the raises and shortfalls return to zero once every frame in flight at any such write has
   ended. A write in pushout mode sets the written queue's shortfall to zero and leaves the raises
   as they are.
@@ -171,18 +186,23 @@ finding:
 * a copy the model holds never leaves (the model accepted it for certain);
 * a status register read while the block is quiet differs from the model.
 
-Pushout is followed in the same way. While shared free cells or entries are within their margins
-of the headroom, a queued copy that never left and heads a queue that can be a victim is taken as
-pushed out. The model takes one such copy per cycle, from the queue with the largest key, and
-stops as soon as the pool is above the margin again, as the block removes one copy per cycle while
-its trigger holds. Cycles in which the trigger did not hold give no removals to later events. The
-pools are taken here less the cells of frames that the model dropped at open decisions and one
-entry for each of their destinations, because the block may still hold them and its trigger then
-holds longer. A port dequeues its next frame when it accepts the tlast of its current frame, or at
-once when it is idle, and the model holds that frame until its first beat shows. So while a port is
-between frames, a head copy that is the next frame the port starts is passed over, and the copy
-behind it is taken instead when the queue is still a victim without the head. The pushout harness logs every pushout of the block instead, and there the model
-removes a copy in the cycle of each pushout (see Pushout and isolation tests).
+Pushout is followed in the same way. While shared free cells or entries are within their margins of
+the headroom, a queued copy that never left and heads a queue that can be a victim is taken as
+pushed out. The model takes one such copy per cycle, from the queue with the largest key, and stops
+as soon as the pool is above the margin again, as the block removes one copy per cycle while its
+trigger holds. The block's entry trigger sees shared entries as the shared-entry check of a first
+cell does, so at rest it removes while shared entries are at most H_e + 4, and it can see them up to
+2 x NUM_PORTS + 4 below their value. The entry side of the trigger is therefore widened by that lag
+on top of the free-entry margin. When the model runs its own pushouts (use case 2), it removes while
+shared entries are at most H_e + 4. Cycles in which the trigger did not hold give no removals to
+later events. The pools are taken here less the cells of frames that the model dropped at open
+decisions and one entry for each of their destinations, because the block may still hold them and
+its trigger then holds longer. A port dequeues its next frame when it accepts the tlast of its
+current frame, or at once when it is idle, and the model holds that frame until its first beat
+shows. So while a port is between frames, a head copy that is the next frame the port starts is
+passed over, and the copy behind it is taken instead when the queue is still a victim without the
+head. The pushout harness logs every pushout of the block instead, and there the model removes a
+copy in the cycle of each pushout (see Pushout and isolation tests).
 
 In the pushout harness every copy that the block stores and that never leaves is pushed out, so
 the pushouts of a queue still to come in the log bound how many of its copies that never left the
@@ -581,16 +601,17 @@ has not yet reached the port. When the model holds no such copy, the block had s
 the model dropped at an open decision. That pushout is counted, and it takes the oldest such frame
 of the queue out of the strict view.
 
-A pushout needs shared free plus the promised cells at most H, or shared entries plus the
-promised entries at most H_e. The model frees a pushed-out copy's cells at once, which stands for
-the promise. A pushout therefore fails the test when the model's shared free, less the cells of
-frames it dropped at open decisions, is above H by more than the free-cell margin and its shared
-entries are above H_e by more than the entry margin. The Pushout section of the interface
-specification has the engine decide in cycle x, on shared free and held of that cycle, whether to
-request a removal in x+1, and the harness logs the queue manager's response one cycle after the
-request. So for 2 cycles after a RESERVE write the larger of held before and after the write is
-used. The free-cell margin stays, because the model frees a copy that leaves at its port events and
-the specification gives no time from those events to the free (88 cells in V16, 64 in V8).
+A pushout needs shared free plus the promised cells at most H, or shared entries plus the promised
+entries at most H_e, with shared entries as a first cell's check sees them. The model frees a
+pushed-out copy's cells at once, which stands for the promise. A pushout therefore fails the test
+when the model's shared free, less the cells of frames it dropped at open decisions, is above H by
+more than the free-cell margin and its shared entries are above H_e by more than the entry margin
+and the lag of 2 x NUM_PORTS + 4. The Pushout section of the interface specification has the engine
+decide in cycle x, on shared free and held of that cycle, whether to request a removal in x+1, and
+the harness logs the queue manager's response one cycle after the request. So for 2 cycles after a
+RESERVE write the larger of held before and after the write is used. The free-cell margin stays,
+because the model frees a copy that leaves at its port events and the specification gives no time
+from those events to the free (88 cells in V16, 64 in V8).
 
 The last remaining copy of a frame stored for several copies promises its cells, as a unicast copy
 does, so the model frees them at the logged pushout in the same way. The exception is a frame whose
@@ -718,6 +739,27 @@ exempt_reserve_cut (V16, V8)     Pushout disabled and every port paused. The RES
                                  RESERVE is cut to 0 or to 10 (one list line each). FREE_CELLS must read
                                  NUM_CELLS - 32 once the frame has ended, its DROP_COUNT must not move, and
                                  the frame must leave whole when port 2 is released
+owed_room (V16, V8)              Pushout disabled, every port paused and every protected-class RESERVE
+                                 0. Class 1 frames fill the buffer to 120 free cells, and queues (2, 0)
+                                 and (6, 0) get a RESERVE of 40, so held is 80. Exempt maximum frames
+                                 for port 6 and port 2 stop after one and three cells. A maximum frame
+                                 for port 2 then finds room 8 on (2, 0) and may charge only 8 cells, a
+                                 maximum frame for port 5 is refused at shared free 16, and the exempt
+                                 frames finish. The three admitted frames must leave whole
+lowered_raise (V16, V8)          Pushout disabled and every port paused. The RESERVE of queue
+                                 (NUM_PORTS - 1, 1) leaves shared free at 32. A maximum frame for port
+                                 4 stops after 22 cells, RESERVE[2, 0] is raised from 0 to 40, an
+                                 exempt maximum frame for port 2 stops after three cells, and the
+                                 RESERVE is written back to 0. The raise keeps the 29 owed cells, so
+                                 both frames must leave whole
+pushout_interlude (V16, V8)      As owed_room, but protected-class frames fill the buffer to 83 free
+                                 cells, so key[Max] is 0. An exempt frame for port 2 stops after three
+                                 cells, then CONTROL is set, RESERVE[2, 0] written 0 and CONTROL
+                                 cleared, so that frame is no longer a tail-drop frame and may be cut.
+                                 An exempt frame for port 6 stops after one cell, and a maximum frame
+                                 for port 5 is refused at shared free 40, below 32 plus the two exempt
+                                 rests. The exempt frame for port 6 must leave whole, and no pushout
+                                 may happen
 last_copy_promise (V16, V8)      Every port paused. A two-copy frame of 20 to 31 cells heads queue (1, 0)
                                  with two maximum frames behind it, and port 2 has sent the other copy.
                                  Shared free is set to H + 1 and a shorter frame arrives for port 3. Six
@@ -726,10 +768,17 @@ last_copy_promise (V16, V8)      Every port paused. A two-copy frame of 20 to 31
                                  the arrival plus the head
 ================================ ===========================================================================
 
+In owed_room, lowered_raise and pushout_interlude every step is followed by a read of FREE_CELLS
+and HELD_CELLS, which must show the values that the admission rules give (for example HELD_CELLS
+68 in owed_room once the frame within reserve has ended). A frame that the rules keep must leave
+whole with its queue's DROP_COUNT unchanged. The buffer is filled with maximum frames from half the
+sources, and then with frames from one source until FREE_CELLS reads the target.
+
 ``+PUSHOUT_TRACE`` prints every pushout with the victim's length before and after and the longest
-queue. first_cell_raise, exempt_reserve_cut and last_copy_promise run with
-``+verilator+error+limit+100``, so that a failed bound-checker assertion is printed and the test
-still reaches its own check. The test runner fails a run that prints an error line in any case.
+queue. first_cell_raise, exempt_reserve_cut, owed_room, lowered_raise, pushout_interlude and
+last_copy_promise run with ``+verilator+error+limit+100``, so that a failed bound-checker assertion
+is printed and the test still reaches its own check. The test runner fails a run that prints an
+error line in any case.
 
 Results
 ~~~~~~~
@@ -765,6 +814,9 @@ protected_turnover protected first beat        mean 8.2, most 9       mean 8.2, 
 protected_turnover any port's first beat       most 37                most 21
 first_cell_raise rounds with the frame cut     0 of 8                 0 of 8
 exempt_reserve_cut frames cut, cuts to 0, 10   0 and 0                0 and 0
+owed_room admitted frames whole, port 5 frame  3 of 3, refused        3 of 3, refused
+lowered_raise frames whole                     2 of 2                 2 of 2
+pushout_interlude port 6, port 5, port 2       sent, refused, sent    sent, refused, sent
 last_copy_promise rounds with two pushouts     0 of 6                 0 of 6
 ============================================== ====================== ======================
 
@@ -774,11 +826,13 @@ the next first beat, and the bound is 64.
 Open findings:
 
 * In the pushout harness the model still follows many first-cell decisions that fall within its
-  margins (2,217 of 5,068 in v16_hot_spot and 1,376 of 1,916 in v16_pushout_toggle).
-* In exempt_reserve_cut the frame's room of 64 cells is below the 32 cells that exemption needs
-  plus the model's reserve-room margin of 36. The model therefore leaves the frame's first cell
-  open and follows the ports, and the test rests on its own checks. With a RESERVE of 100 in place
-  of 64 the model decides all 32 cells exactly.
+  margins (2,300 of 5,068 in v16_hot_spot and 1,377 of 1,916 in v16_pushout_toggle).
+* In exempt_reserve_cut, owed_room and pushout_interlude the exempt frames' room (64 or 40 cells)
+  is below the 32 cells that exemption needs plus the model's reserve-room margin of 36, and in
+  lowered_raise shared free sits at exactly the 32 cells that a frame needs. The model therefore
+  leaves those first cells open and follows the ports, so these tests rest on their own checks of
+  FREE_CELLS, HELD_CELLS and DROP_COUNT. With a RESERVE of 100 in place of 64, exempt_reserve_cut
+  is decided exactly on all 32 cells.
 
 Resolved findings:
 
