@@ -33,6 +33,7 @@ package mlw_ref_model_pkg;
   localparam int TRIGGER_LAG = 2;
   localparam int MULTICAST_FREE_LAG = 8;  // pushout of a multicast copy to its free, not specified
   localparam int RAISE_LIMIT = 8191;  // a raise that reaches it stays there
+  localparam int ENTRY_VIEW_REST = 4;  // shared entries that a first cell's check misses at rest
 
   typedef enum int {
     EV_INGRESS_CELL,
@@ -83,6 +84,9 @@ package mlw_ref_model_pkg;
     int charge_queue;
     bit within_reserve;
     bit exempt;  // admitted on its charge queue's room
+    bit exempt_open;  // exemption within the margins
+    int tail_epoch;  // enable epoch of a first cell decided in tail-drop mode, or -1
+    bit mode_open;  // the views differed on the mode at the first cell
     bit at_write;  // in flight at a RESERVE write in tail-drop mode
     int cells_written;
     int cells_charged;
@@ -191,6 +195,9 @@ package mlw_ref_model_pkg;
     int raise[];
     int shortfall[];
     longint shortfall_written[];  // cycle of the last tail-drop write to each queue
+    int raise_before[];  // raise of each queue before its last tail-drop write
+    int written_from[];  // reserve before that write
+    int enable_epoch;  // CONTROL writes that set the pushout enable
     int frames_at_write;  // frames in flight at a write that have not ended yet
 
     // RESERVE and CONTROL writes of the whole log, in order
@@ -253,6 +260,8 @@ package mlw_ref_model_pkg;
       raise = new[num_queues];
       shortfall = new[num_queues];
       shortfall_written = new[num_queues];
+      raise_before = new[num_queues];
+      written_from = new[num_queues];
       pushouts_left = new[num_queues];
       unsent = new[num_queues];
       queues = new[num_queues];
@@ -290,6 +299,7 @@ package mlw_ref_model_pkg;
       end
       foreach (port_sending[p]) port_sending[p] = 1'b0;
       frames_at_write = 0;
+      enable_epoch = 0;
       held_write_cycle = -1000;
       held_before_write = 0;
       unpromised_cycle.delete();
@@ -399,7 +409,10 @@ package mlw_ref_model_pkg;
     int saved_shortfall[];
     int saved_raise[];
     longint saved_written[];
+    int saved_raise_before[];
+    int saved_written_from[];
     bit saved_enable;
+    int saved_epoch;
 
     function void open_view(int view);
       if (view == 0) return;
@@ -407,9 +420,12 @@ package mlw_ref_model_pkg;
       saved_shortfall = shortfall;
       saved_raise = raise;
       saved_written = shortfall_written;
+      saved_raise_before = raise_before;
+      saved_written_from = written_from;
       saved_enable = pushout_enable;
+      saved_epoch = enable_epoch;
       for (int i = next_write; i < next_write + view; i++) begin
-        if (write_queue[i] < 0) pushout_enable = write_value[i][0];
+        if (write_queue[i] < 0) set_enable(write_value[i][0]);
         else set_reserve(write_queue[i], write_value[i]);
       end
     endfunction
@@ -420,7 +436,15 @@ package mlw_ref_model_pkg;
       shortfall = saved_shortfall;
       raise = saved_raise;
       shortfall_written = saved_written;
+      raise_before = saved_raise_before;
+      written_from = saved_written_from;
       pushout_enable = saved_enable;
+      enable_epoch = saved_epoch;
+    endfunction
+
+    function void set_enable(bit value);
+      if (value) enable_epoch++;
+      pushout_enable = value;
     endfunction
 
     function int free_entries();
@@ -454,9 +478,27 @@ package mlw_ref_model_pkg;
       return frame_rest(f) + f.cells_charged;
     endfunction
 
-    function int tail_rest();
+    // While an exempt frame that is not a tail-drop frame is in flight, the tail-drop check also
+    // counts the rests of the exempt frames, because such a frame no longer writes from free alone.
+    function int tail_rest(int bias);
       int sum = 0;
-      foreach (arriving[i]) if (!arriving[i].exempt) sum += shared_rest(arriving[i]);
+      int exempt_sum = 0;
+      bit surely = 1'b0;
+      bit maybe = 1'b0;
+      foreach (arriving[i]) begin
+        mlw_model_frame f = arriving[i];
+        if (!f.exempt) begin
+          sum += shared_rest(f);
+          continue;
+        end
+        exempt_sum += frame_rest(f);
+        if (f.tail_epoch != enable_epoch) begin
+          maybe = 1'b1;
+          if (!f.mode_open) surely = 1'b1;
+        end
+        if (f.mode_open) maybe = 1'b1;
+      end
+      if ((bias < 0) ? maybe : surely) sum += exempt_sum;
       return sum;
     endfunction
 
@@ -492,9 +534,33 @@ package mlw_ref_model_pkg;
       int room;
       int value;
       if (q < 0 || (shortfall[q] == 0 && now != shortfall_written[q])) return;
+      if (now == shortfall_written[q]) begin
+        settle_write(q);
+        return;
+      end
       room = (reserve[q] > used[q]) ? reserve[q] - used[q] : 0;
       value = (owed(q) > room) ? owed(q) - room : 0;
-      if (now == shortfall_written[q] || value < shortfall[q]) shortfall[q] = value;
+      if (value < shortfall[q]) shortfall[q] = value;
+    endfunction
+
+    function int shortfall_at(int q, int reserve_value);
+      int room = (reserve_value > used[q]) ? reserve_value - used[q] : 0;
+      return (owed(q) > room) ? owed(q) - room : 0;
+    endfunction
+
+    // Held plus shortfall of q under one reserve
+    function int raise_term(int q, int reserve_value);
+      int room = (reserve_value > used[q]) ? reserve_value - used[q] : 0;
+      return (owed(q) > room) ? owed(q) : room;
+    endfunction
+
+    // A tail-drop write sets the shortfall, and moves the raise by the change of held plus the
+    // change of the shortfall. Owed cells that leave held for the shortfall so stay in the raise.
+    function void settle_write(int q);
+      shortfall[q] = shortfall_at(q, reserve[q]);
+      if (raise[q] == RAISE_LIMIT) return;
+      raise[q] = clamp(raise_before[q] + raise_term(q, reserve[q]) - raise_term(q, written_from[q]), 0,
+                       RAISE_LIMIT);
     endfunction
 
     function int entry_headroom_at(longint refused);
@@ -527,7 +593,7 @@ package mlw_ref_model_pkg;
                                0, num_cells);
       int shared_entries_view = clamp(entries_view - held_entries() - ((bias < 0) ? entry_lag : 0),
                                       0, num_cells);
-      int rest_view = clamp(tail_rest() - bias * tail_margin, 0, num_cells);
+      int rest_view = clamp(tail_rest(bias) - bias * tail_margin, 0, num_cells);
       int flight_view = clamp(flight_rest() - bias * tail_margin, 0, num_cells);
       int max_key_view = key_of(exact_max(bias * length_margin), bias * length_margin);
       int taken = 0;
@@ -600,16 +666,39 @@ package mlw_ref_model_pkg;
       return used_view < reserve[q];
     endfunction
 
+    // In tail-drop mode a frame that is not exempt is charged only while its charge queue has room,
+    // so it never takes reserve that an exempt frame in flight is owed.
+    function bit charge_open(mlw_model_frame f, bit exempt_view, int bias);
+      int room;
+      if (!f.within_reserve || !reserve_open(f.charge_queue, bias)) return 1'b0;
+      if (pushout_enable || exempt_view) return 1'b1;
+      room = reserve_room(f.charge_queue);
+      if (f.exempt) room += frame_rest(f);
+      return room + bias * room_margin > 0;
+    endfunction
+
+    // An exempt tail-drop frame, decided in tail-drop mode with pushout never enabled since, writes
+    // from free, because its exemption counted the whole rest of the frame there and later first
+    // cells keep that rest counted.
+    function bit free_rule(mlw_model_frame f, bit exempt_view, int bias);
+      if (!exempt_view || pushout_enable) return 1'b0;
+      if (f.mode_open && bias != 0) return bias > 0;
+      return f.tail_epoch == enable_epoch;
+    endfunction
+
     // A raise keeps the cells it moved into held available to the frames in flight
     function bit evaluate_cell(mlw_model_frame f, int bias);
       int free_view = free_view_of(bias);
-      if (f.within_reserve && reserve_open(f.charge_queue, bias) && free_view > 0) return 1'b1;
+      bit exempt_view = (f.exempt_open && bias != 0) ? bias > 0 : f.exempt;
+      if (charge_open(f, exempt_view, bias) && free_view > 0) return 1'b1;
+      if (free_rule(f, exempt_view, bias)) return free_view > 0;
       return free_view - held_cells() + raise_total() > 0;
     endfunction
 
     function void write_cell(mlw_model_frame f);
       bit charge;
-      charge = f.within_reserve && used[f.charge_queue] < reserve[f.charge_queue] && free_cells > 0;
+      charge = f.within_reserve && used[f.charge_queue] < reserve[f.charge_queue] && free_cells > 0 &&
+          (pushout_enable || f.exempt || reserve_room(f.charge_queue) > 0);
       f.charged.push_back(charge);
       if (charge) begin
         used[f.charge_queue]++;
@@ -656,6 +745,7 @@ package mlw_ref_model_pkg;
       foreach (shortfall[q]) begin
         raise[q] = 0;
         shortfall[q] = 0;
+        shortfall_written[q] = -1000;
       end
     endfunction
 
@@ -723,8 +813,9 @@ package mlw_ref_model_pkg;
       mlw_model_frame f = new();
       int mask_strict, mask_loose, mask;
       bit write_strict, write_loose, write;
-      bit exempt;
+      bit exempt, exempt_strict, exempt_loose;
       bit short_strict, short_loose, short_own;
+      bit mode_on, mode_off;
       int seen;
       f.key = event_in.frame;
       f.port = event_in.port;
@@ -744,17 +835,25 @@ package mlw_ref_model_pkg;
       write_loose = 1'b0;
       short_strict = 1'b0;
       short_loose = 1'b0;
+      exempt_strict = 1'b1;
+      exempt_loose = 1'b0;
+      mode_on = 1'b0;
+      mode_off = 1'b0;
       for (int view = 0; view < views(); view++) begin
         int mask_view;
         bit write_view, exempt_view, short_view;
         open_view(view);
+        if (pushout_enable) mode_on = 1'b1;
+        else mode_off = 1'b1;
         evaluate_first(f, -1, mask_view, write_view, exempt_view, short_view);
         mask_strict &= mask_view;
         write_strict &= write_view;
+        exempt_strict &= exempt_view;
         short_strict |= short_view;
         evaluate_first(f, 1, mask_view, write_view, exempt_view, short_view);
         mask_loose |= mask_view;
         write_loose |= write_view;
+        exempt_loose |= exempt_view;
         short_loose |= short_view;
         close_view(view);
       end
@@ -771,7 +870,7 @@ package mlw_ref_model_pkg;
           free_cells,
           held_cells(),
           shared_free(),
-          tail_rest(),
+          tail_rest(0),
           shortfall_total(),
           key_of(
               exact_max(0), 0
@@ -812,6 +911,9 @@ package mlw_ref_model_pkg;
       f.state = FRAME_ARRIVING;
       f.copy_mask = mask;
       f.exempt = exempt;
+      f.exempt_open = exempt_strict != exempt_loose;
+      f.tail_epoch = pushout_enable ? -1 : enable_epoch;
+      f.mode_open = mode_on && mode_off;
       f.within_reserve = 1'b1;
       for (int p = 0; p < num_ports; p++) begin
         int q;
@@ -1021,7 +1123,9 @@ package mlw_ref_model_pkg;
         if (!pushout_enable) return;
         victim = victim_queue();
         if (key_of(victim, 0) <= 0) return;
-        if (shared_free() > cell_headroom && shared_entries() > entry_headroom_at(entry_refused)) return;
+        if (shared_free() > cell_headroom &&
+            shared_entries() - ENTRY_VIEW_REST > entry_headroom_at(entry_refused))
+          return;
         longest = len[exact_max(0)];
         victim_ratio_sum += (longest > 0) ? real'(len[victim]) / real'(longest) : 1.0;
         victim_ratio_count++;
@@ -1051,12 +1155,13 @@ package mlw_ref_model_pkg;
     // pushout then takes the copy behind it.
     // The block may still hold the cells and entries of frames that the model dropped at open
     // decisions, so its trigger can hold while the model's own shared pools are above the margin.
+    // The entry trigger sees shared entries as a first cell's check does, up to the entry lag low.
     function bit follow_trigger();
       int shared_low = clamp(free_cells - ghost_cells - held_cells(), 0, num_cells);
       int entries_low = clamp(shared_entries() - ghost_entries, 0, num_cells);
       return pushout_enable &&
           (shared_low <= cell_headroom + cell_margin ||
-           entries_low <= entry_headroom_at(entry_refused_view) + entry_margin);
+           entries_low <= entry_headroom_at(entry_refused_view) + entry_margin + entry_lag);
     endfunction
 
     // The heaviest queue whose next removable copy never left, or -1
@@ -1137,9 +1242,10 @@ package mlw_ref_model_pkg;
 
     // The block's pushout takes the first copy of the queue that never left, because the copy
     // ahead of it may already have been dequeued without its first beat at the port. A pushout
-    // needs shared free plus the promised cells at most H, or the same for entries at H_e. The
-    // model frees a pushed copy's cells at once, which stands for the promise, so its shared free
-    // less the cells of frames dropped at open decisions may exceed H by the free-cell margin only.
+    // needs shared free plus the promised cells at most H, or shared entries at most H_e as a
+    // first cell's check sees them, which may be the entry lag below the model's. The model frees a
+    // pushed copy's cells at once, which stands for the promise, so its shared free less the cells
+    // of frames dropped at open decisions may exceed H by the free-cell margin only.
     // The trigger may still see held from before a RESERVE write of the last few cycles, and may
     // not yet count a frame freed by a recent pushout that promised none.
     function void pushout_event(mlw_model_event event_in);
@@ -1160,12 +1266,12 @@ package mlw_ref_model_pkg;
                  arriving.size());
       end
       if (shared_low > cell_headroom + cell_margin &&
-          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin) begin
+          shared_entries() > entry_headroom_at(entry_refused_view) + entry_margin + entry_lag) begin
         pushouts_above_headroom++;
         if (shared_low > worst_pushout_shared_free) worst_pushout_shared_free = shared_low;
         if (pushouts_above_headroom <= 16) begin
           failures.push_back($sformatf(
-                             "cycle %0d: pushout of queue %0d with shared free at least %0d and shared entries %0d, above H %0d and H_e %0d by more than the margins",
+                             "cycle %0d: pushout of queue %0d with shared free at least %0d and shared entries %0d, above H %0d and H_e %0d by more than the margins and the entry lag",
                              event_in.cycle,
                              q,
                              shared_low,
@@ -1209,15 +1315,14 @@ package mlw_ref_model_pkg;
     function void apply_config(int addr, int data);
       if (tracing()) $display("model cycle %0d: write %04h with %0d", now, addr, data);
       if (is_view_write(addr) && next_write < write_cycle.size()) next_write++;
-      if (addr == REG_CONTROL) pushout_enable = data[0];
+      if (addr == REG_CONTROL) set_enable(data[0]);
       else if (addr >= REG_CLASS_LIMIT && addr < REG_CLASS_LIMIT + 4 * num_classes)
         class_limit[(addr-REG_CLASS_LIMIT)/4] = data & COUNT_MASK;
       else if (addr >= REG_RESERVE && addr < REG_RESERVE + 4 * num_queues)
         write_reserve((addr - REG_RESERVE) / 4, data & COUNT_MASK);
     endfunction
 
-    // In tail-drop mode a write keeps what the frames in flight were admitted with. A write moves
-    // its queue's raise by the change of held and replaces its shortfall.
+    // In tail-drop mode a write keeps what the frames in flight were admitted with
     function void write_reserve(int q, int value);
       if (now > held_write_cycle + longint'(TRIGGER_LAG)) held_before_write = 0;
       if (held_cells() > held_before_write) held_before_write = held_cells();
@@ -1240,15 +1345,16 @@ package mlw_ref_model_pkg;
     endfunction
 
     function void set_reserve(int q, int value);
-      int held_before = (reserve[q] > used[q]) ? reserve[q] - used[q] : 0;
-      int held_after = (value > used[q]) ? value - used[q] : 0;
-      int owed_now = owed(q);
+      written_from[q] = reserve[q];
       reserve[q] = value;
-      if (pushout_enable) shortfall[q] = 0;
+      if (pushout_enable) begin
+        shortfall[q] = 0;
+        shortfall_written[q] = -1000;
+      end
       if (pushout_enable || arriving.size() == 0) return;
-      if (raise[q] != RAISE_LIMIT) raise[q] = clamp(raise[q] + held_after - held_before, 0, RAISE_LIMIT);
-      shortfall[q] = (owed_now > held_after) ? owed_now - held_after : 0;
+      raise_before[q] = raise[q];
       shortfall_written[q] = now;
+      settle_write(q);
     endfunction
 
     function void check_register(mlw_model_event event_in);
