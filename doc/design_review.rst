@@ -16,7 +16,9 @@ who had only the requirements, the plan and the changed documents, and that read
 more (rows 63 to 65). Tests written from the specification after landing, and a reading of the
 specification against the block, found six more (rows 66 to 71). The rule that every removed copy
 promises its frame's cells was read by a reviewer who had only the requirements, the plan and the
-changed documents, and that reading found five more (rows 72 to 76). Each
+changed documents, and that reading found five more (rows 72 to 76). The tail-drop rules across
+RESERVE cuts gained eight more (rows 77 to 84), from a test, two readings of the mend by reviewers who
+had no part in it, and a reading of the entry trigger. Each
 row gives the failing case, its severity, the fix now in the design (or the reason for none) and the
 test or run that covers it.
 
@@ -153,7 +155,7 @@ Second reading
        shared entry while few cells are used. The entry trigger compares all free entries with H_e
        and never fires, so the longest queues keep their excess.
      - requirement missed
-     - The entry trigger uses shared entries less the entries promised to accepted copies, plus the
+     - The entry trigger uses shared entries, as the entry check of a first cell sees them, plus the
        entries promised by pushouts in flight.
      - Unit tests pushout on three builds
    * - 14
@@ -884,3 +886,103 @@ row 8 and use case 4. The faults the reviewer showed are below.
      - None. The rule stays as a bound.
      - Not covered
 
+
+Review of tail drop across RESERVE cuts
+---------------------------------------
+
+A tail-drop test written from the specification found that an exempt frame was cut when a RESERVE
+write lowered its charge queue below its rest while free was below held (row 77). The mend was read
+twice by reviewers who had no part in it and had the requirements, the specification and the RTL,
+and who worked each case through a unit testbench of the admission engine. The first reading found rows 78 to 80 and
+the second rows 81 to 83. A reading of the entry trigger against the block found row 84. The
+reviewer found no fault in these cases: several exempt frames on one queue and on different queues
+with free below held, repeated raises and lowerings of one queue with frames in flight, two writes
+to one queue in consecutive cycles, a free record in the cycle of a write, and a first cell decided
+in the cycle of a write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 77
+     - Tail-drop mode, V16, every port paused. RESERVE of an idle queue is 4,000, so held (4,512)
+       is above free (4,096). A 2,048-byte frame for queue (2, 0), whose RESERVE is 64, is admitted
+       exempt and its source stops after three cells. A write of 0 to that RESERVE completes in the
+       stop. The frame's later cells could no longer be charged and were written only while free
+       was above held less the raise, so the fourth cell was dropped and the frame cut. A write of
+       10 cut it at its eleventh cell.
+     - requirement missed
+     - A later cell of an exempt tail-drop frame that is not charged is written while free is above
+       zero. The exemption counted free for the whole rest of the frame, and held or the shortfall
+       keeps it counted.
+     - exempt_reserve_cut (V16, V8, writes of 0 and 10), unit tests reserve_cut_held_0 and
+       reserve_cut_held_10
+   * - 78
+     - Tail drop, free 120, held 80. An exempt frame E owes 29 cells of the 40-cell reserve of
+       (2, 0). A frame within that reserve but not exempt charges all its 32 cells there, so when it
+       ends the reserve covers 5 of E's cells and neither held nor the shortfall counts the other
+       24. A frame admitted next on shared free and E then take the cells another exempt frame was
+       owed, and that frame is cut.
+     - requirement missed
+     - In tail-drop mode a frame that is not exempt is charged only while its charge queue's room
+       is above zero, so it never takes reserve that an exempt frame is owed. The later frame is
+       then refused at its first cell.
+     - owed_room (V16, V8), unit test reserve_owed_kept
+   * - 79
+     - Tail drop. A frame N relies on the raise of (2, 0), 40. An exempt frame E is admitted on that
+       raised reserve and charges three cells, and the reserve is then written 0. Held fell by 37
+       and so did the raise, while E still writes its 29 owed cells from free, out of N's share, so
+       N is cut.
+     - requirement missed
+     - The raise of q moves by the change of held plus the change of the shortfall of q, that is
+       of ``max(reserve - used, owed, 0)``, so the owed cells stay in the raise.
+     - lowered_raise (V16, V8), unit tests reserve_raise_lowered, reserve_raise_lowered_32 and
+       reserve_raise_lowered_twice
+   * - 80
+     - An exempt frame in flight, pushout enabled, the reserve of its queue written 0 in pushout
+       mode (shortfall cleared, no raise) and pushout disabled again. The frame then wrote its owed
+       cells from free, where no check counted them, and an exempt frame admitted later was cut.
+     - requirement missed
+     - Only a tail-drop frame (first cell decided in tail-drop mode, pushout not enabled since)
+       writes its uncharged cells from free. Other exempt frames follow the raise rule.
+     - pushout_interlude (V16, V8), unit test reserve_pushout_write
+   * - 81
+     - As row 80, or with a frame that is not exempt charging the owed reserve while pushout is
+       enabled. The exempt frame, no longer a tail-drop frame, takes its owed cells from shared
+       free under the raise rule, and a frame admitted afterwards in tail-drop mode on that shared
+       free is cut.
+     - requirement missed
+     - While an exempt frame that is not a tail-drop frame is in flight, the tail-drop check of a
+       first cell also counts the rest of every exempt frame in flight. The promise of no cut is
+       stated for tail-drop frames.
+     - pushout_interlude (V16, V8), whose frame on shared free is now refused, unit tests
+       reserve_loose_order and reserve_loose_charge
+   * - 82
+     - As row 79, with the lowering completing in the decision cycle of a cell charged to the same
+       queue. The held change was taken with used before that cell and the shortfall with used
+       after it, so the raise came out one cell short and N's last cell was dropped.
+     - requirement missed
+     - Both parts of the raise's move are taken with used and owed after the cycle of the write,
+       one cycle later from registers. The slot sees the new raise from the cycle after the write.
+     - Unit tests reserve_lowered_in_slot and reserve_lowered_at_first
+   * - 83
+     - The specification said tail drop admits only exempt frames in the small build. With every
+       reserve at zero a frame that is not exempt is admitted on an empty buffer.
+     - specification error
+     - In the small build tail drop admits a frame only while no other frame is in flight.
+     - Not covered
+   * - 84
+     - The Pushout rules stated the entry trigger on shared entries, while the engine compares the
+       shared entries that the first cell's check sees, four below their value at rest. With
+       shared entries at H_e + 4 and shared free above H the engine removes a copy that the rules
+       did not allow.
+     - specification error
+     - The Pushout rules say that the trigger sees shared entries as the first cell's check does,
+       so at rest it starts removals while shared entries are at most H_e + 4. The reference
+       model's trigger and its follow checks take the same view.
+     - Unit tests pushout of each build, whose cycle model takes the same view

@@ -50,7 +50,7 @@ Two further blocks ship beside the traffic manager, each usable on its own:
   protected class.
 - Admission with per-class queue limits, per-queue reserves charged per cell until the cells are
   free, held cells and entries kept as running totals, a second pool for queue entries, tail drop
-  that keeps admitted frames across RESERVE writes, and
+  that keeps every frame admitted while pushout stays disabled, across RESERVE writes, and
   quasi-pushout of whole frames when the shared pool falls below its headroom. The protected class
   (class 7) is never a victim and no queue is pushed below its reserve.
 - Egress with strict priority for the protected class, deficit round robin for the others, a pause
@@ -142,7 +142,7 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Planted RTL faults (deliberate test bugs) | 37 of 39 killed, 2 waived with reasons (M006 equivalent, M008 with its reason in the table), none survived; M048 to M052 are the latest draw | all killed, at most two waived | `make mutants` |
 | V8 synthesis at full size, single-stage slot | 597,278 cells, 45,288 flops, 75 SRAM macros, 25.02 mm2; worst setup slack +0.306 ns slow and +8.635 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
 | Admission engine alone at V8 size, single-stage slot | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
-| Admission engine alone at V16 size, two-stage write slot | 462,092 cells, 9,812 flops, 4.416 mm2; worst setup slack -2.105 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.509 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
+| Admission engine alone at V16 size, two-stage write slot | 471,830 cells, 10,013 flops, 4.518 mm2; worst setup slack -2.252 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.434 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
 | V16 synthesis at full size, single-stage slot | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
 | Scheduled-traffic egress alone (`mlw_tas`) | 104,677 cells, 9,593 flops, 5 SRAM macros, 2.610 mm2; worst setup slack +2.852 ns slow (from `s_axis_tuser` to the 67-bit busy time) and +7.308 ns fast; hold -0.491 ns slow and -0.249 ns fast before layout, at the open-time table's macro inputs | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=tas` |
 | Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
@@ -159,10 +159,13 @@ its reason. Failing tests stay in the suite and are listed in `dv/known_failures
 and report on every test run without failing it.
 
 - V16 timing at 64 MHz is not shown on this RTL. The write slot now has a look-ahead stage, and its
-  decision ranks and selects in log depth. Alone at V16 size the engine now gives -2.105 ns at the
+  decision ranks and selects in log depth. Alone at V16 size the engine now gives -2.252 ns at the
   slow corner (`make synth SYNTH_VARIANTS=admission_v16`, -2.944 ns with the single-stage slot), on
   a path from the `csr_class_limit` input to the `admission_ingress_charge_s1` output, which the
-  unit-alone run times against a quarter of the period at each end. The whole V16 and V8 blocks were
+  unit-alone run times against a quarter of the period at each end. A report by unit on that
+  netlist, run by hand, also showed misses into the write slot's tail-drop need register (-0.878 ns)
+  and the RESERVE write's shortfall register (-0.394 ns). The pushout engine's paths met with
+  +5.901 ns, and every path from the RESERVE write's registers, the new raise included, met. The whole V16 and V8 blocks were
   not synthesized again on this RTL, because a V16 run takes over an hour on a quiet machine. The
   last whole-block figures (V16 -3.611 ns, V8 +0.306 ns at the slow corner) were measured on the
   single-stage slot. The area change that forms each queue test only for the queue that changed is
@@ -196,18 +199,18 @@ and report on every test run without failing it.
   that cause.
 - The reference model's free-cell, queue-length, tail and multicast-free margins are still measured,
   because the specification bounds the time from a cell's last beat to its decision only by the
-  round robin and the wait for a cell id. Its pushout-trigger lag (2 cycles) and shared-entry lag (2
-  x NUM_PORTS + 4) come from the specification. On the small build the soak tests check 384 to 586
+  round robin and the wait for a cell id. Its pushout-trigger lag (2 cycles), shared-entry lag (2
+  x NUM_PORTS + 4) and the entry trigger's view of shared entries come from the specification. On the small build the soak tests check 384 to 586
   first cells of about 3,400 exactly (none before this build's model fixes), and near a full buffer
   the model follows most decisions that fall inside its margins instead of checking them. The
   counters and status registers are checked exactly.
 - The soak tests (`dv/tb/soak_v16`, `soak_v8`, `soak_small`) ran three more seeds each at full
   length (161 to 172, 261 to 272 and 361 to 372) on the build before this one, and all passed but
-`v16_soak_a_161`, which passes on this build. The tail-drop
-  soak is left out at the small size, where tail drop admits only frames with 32 cells of room on
-  their queue and so sends nothing. The lossless check of the protected class is skipped in tail-
-  drop mode and near reserve raises, and the RX_FRAMES and TX_FRAMES counters are compared within a
-  64-cycle window, because the specification gives no delay from the port to the counter.
+  `v16_soak_a_161`, which passes on this build. The tail-drop soak is left out at the small size,
+  where tail drop admits a frame only while no other frame is in flight. The lossless check of the
+  protected class is skipped in tail- drop mode and near reserve raises, and the RX_FRAMES and
+  TX_FRAMES counters are compared within a 64-cycle window, because the specification gives no delay
+  from the port to the counter.
 - Every copy that a pushout removes promises its frame's cells until the queue manager counts its
   release, because the engine cannot see whether other copies remain. A copy that was not the last
   therefore holds its cells against the cell trigger until its count, and the next copy of its
@@ -217,12 +220,23 @@ and report on every test run without failing it.
   cells outside a reserve are refused while Max is still eligible (design review row 72). No test
   covers that case, and the suggested fix, leaving the live promise of the frame at Max's head out
   of the trigger's level, is not built. The promise FIFO's 16 frame-id compares on the issue path
-  have not been synthesized or timed.
+  were synthesized with the admission engine at V16 size, and the engine's paths met there (see the
+  timing issue above).
 - A removed frame charged to its queue's reserve raises held when it is freed, so its promise
   overstates what shared free gains (design review row 75). A mark of a counted pushout release
   that frees nothing carries no frame id, so no assertion ties it to the promise it retires, and
   only the queue manager's unit bench checks that one mark comes for every done pushout, in order
   (row 74).
+- Tail drop is conservative in two places. The rest of a frame that is not exempt still counts
+  the cells it charged, although room-bound charging keeps those cells out of the reserve that
+  exempt frames are owed. While an exempt frame that has seen pushout enabled is in flight, a
+  first cell's tail-drop check counts the rest of every exempt frame, including those already
+  covered by held or the shortfall. Both refuse some frames that could have been kept.
+- The top-level tests of exempt frames under RESERVE cuts (`exempt_reserve_cut`, `owed_room`,
+  `lowered_raise`, `pushout_interlude`) rest mostly on their own reads of FREE_CELLS, HELD_CELLS
+  and DROP_COUNT. Their rooms and shared free sit inside the reference model's margins, so the
+  model follows the block's first-cell decisions there instead of checking them. The unit tests of
+  the same cases are checked cycle by cycle against the unit model.
 - V8's maximum tree lags the keys by about three cycles, so several pushouts can land on one queue
   before Max moves. The pushout port re-checks each one, so no reserve is broken.
 - The register cases run on the small build only. The V16 and V8 register maps are checked by
