@@ -118,7 +118,7 @@ Error cells are dropped, release the port's frame and raise no drop statistic.
 In tail-drop mode a frame that is not exempt never takes reserve that an exempt frame in flight is
 owed, because it charges only while the room of its queue is above zero, at its first cell and at
 its later cells. Its uncharged cells come from shared free or, for later cells, from the raise, and
-shared free always covers ``shared_rest``, so no admitted frame is cut. A first cell selects the
+shared free always covers ``shared_rest``, so no tail-drop frame is cut. A first cell selects the
 room bit with ``charge_select``, as the exemption does, and a later cell selects it by its charge
 queue next to the open bit. In pushout mode such a frame is still charged while ``used < reserve``.
 
