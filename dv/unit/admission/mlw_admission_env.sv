@@ -474,8 +474,7 @@ module mlw_admission_env
         reserve_write_percent = 3;
       end
       default: begin
-        if (!configure_shortfall_test() && !configure_held_frame_test() &&
-            !configure_cut_held_test() && !configure_script_test()) begin
+        if (!configure_shortfall_test() && !configure_hold_test() && !configure_script_test()) begin
           $display("RESULT %s FAIL unknown test", test_name);
           $fatal(1, "unknown test %s", test_name);
         end
@@ -524,8 +523,7 @@ module mlw_admission_env
     end else if (broadcast && ones(port_destinations[port]) > 1) begin
       port_destinations[port] = 16'((1 << NUM_PORTS) - 1);
     end
-    shape_held_frame(port);
-    shape_cut_held_frame(port);
+    shape_hold_frame(port);
     shape_script_frame(port);
   endfunction
 
@@ -570,8 +568,7 @@ module mlw_admission_env
         configure_value.push_back(wanted);
       end
     end
-    reset_held_frame_test();
-    reset_cut_held_test();
+    reset_hold_test();
     reset_script_test();
     dequeue_response_queue = -1;
     // Frames already queued at the start, admitted outside any reserve
@@ -640,7 +637,7 @@ module mlw_admission_env
       for (int offset = 0; offset < NUM_PORTS; offset++) begin
         int port = (round_robin + offset) % NUM_PORTS;
         if (!look_busy && !(slot_busy && port == slot_port) && chance(load_percent) &&
-            held_port_offers(port) && cut_port_offers(port) && script_port_offers(port)) begin
+            hold_port_offers(port) && script_port_offers(port)) begin
           look_busy   = 1;
           look_port   = port;
           round_robin = (port + 1) % NUM_PORTS;
@@ -776,8 +773,7 @@ module mlw_admission_env
       if (reserve_cut_only && write_value < reserve[write_queue]) last_cut_queue = write_queue;
     end
     drive_shortfall_test();
-    drive_held_frame_test();
-    drive_cut_held_test();
+    drive_hold_test();
     drive_cut_free_test();
     drive_script_test();
     csr_admission_reserve_valid = write_queue >= 0;
@@ -1156,8 +1152,7 @@ module mlw_admission_env
       end
       default: begin
         missing = finish_shortfall_test(kind);
-        if (missing == "") missing = finish_held_frame_test(kind);
-        if (missing == "") missing = finish_cut_held_test(kind);
+        if (missing == "") missing = finish_hold_test(kind);
         if (missing == "") missing = finish_cut_free_test(kind);
         if (missing == "") missing = finish_script_test(kind);
       end
@@ -1258,221 +1253,108 @@ module mlw_admission_env
     return "";
   endfunction
 
-  // HELD FRAME TEST
+  // HELD FRAME TESTS
   // One port sends maximum frames and holds each after a few cells while the write slot stays
-  // idle. A RESERVE raise on an empty queue lands in one of those idle cycles, or in the idle cycle
-  // right after the frame's last cell. The frame is then cleared from its queue, the raise written
-  // back to zero and the next round started from the same pool.
-  localparam int HELD_PORT = 1;
-  localparam int HELD_SHARED = 64;  // shared free at the start of every round
-  localparam int HELD_CYCLES = 120;
-  localparam int HELD_KINDS = 6;
-  localparam int HELD_RAISE_QUEUE = 2;
-
-  typedef enum int {
-    HELD_SETTLE,
-    HELD_HEAD,
-    HELD_WAIT,
-    HELD_REST,
-    HELD_CLEAN
-  } held_phase_t;
-
-  // Cells written before the hold, where a maximum frame means the write follows the last cell,
-  // and the raise of each kind of round
-  int held_head_cells[HELD_KINDS] = '{1, 1, 1, 2, 31, MAX_FRAME_CELLS};
-  int held_raise[HELD_KINDS] = '{40, 200, 33, 40, 40, 40};
-
-  bit held_test;
-  held_phase_t held_phase;
-  int held_round;
-  int held_since;
-  int held_write_at;
-  int held_frame_id;
-  int held_rounds_done;
-  int held_first_writes;  // raises while only the first cell is written
-  int held_end_writes;  // raises right after the last cell
-
-  function automatic int held_target_queue();
-    return (NUM_PORTS - 1) * NUM_CLASSES;
-  endfunction
-
-  function automatic int held_idle_queue();
-    return (NUM_PORTS - 2) * NUM_CLASSES + 1;
-  endfunction
-
-  function automatic bit configure_held_frame_test();
-    held_test = 0;
-    case (test_name.substr(0, test_name.len() - BUILD.len() - 2))
-      "reserve_raise_held": begin
-        held_test = 1;
-        test_cycles = 6000;
-        pushout_enable_start = 0;
-        reserve_write_percent = 0;
-        reserve_max = 0;
-        protected_reserve = 0;
-        load_percent = 100;
-        drain_percent = 0;
-        error_percent = 0;
-        multicast_percent = 0;
-        protected_percent = 0;
-        frame_cells_min = MAX_FRAME_CELLS;
-        frame_cells_max = MAX_FRAME_CELLS;
-      end
-      default: return 0;
-    endcase
-    return 1;
-  endfunction
-
-  function automatic void shape_held_frame(int port);
-    if (!held_test) return;
-    port_class[port] = 0;
-    port_destinations[port] = 16'(1) << (NUM_PORTS - 1);
-    port_error_at[port] = -1;
-  endfunction
-
-  function automatic void reset_held_frame_test();
-    if (!held_test) return;
-    held_phase = HELD_SETTLE;
-    held_round = 0;
-    held_frame_id = -1;
-    held_rounds_done = 0;
-    held_first_writes = 0;
-    held_end_writes = 0;
-  endfunction
-
-  function automatic bit held_port_offers(int port);
-    if (!held_test) return 1;
-    if (port != HELD_PORT || port_id[port] != held_frame_id) return 0;
-    if (held_phase == HELD_HEAD) return port_sent[port] < held_head_cells[held_round%HELD_KINDS];
-    return held_phase == HELD_REST;
-  endfunction
-
-  function automatic void held_write(int value);
-    write_queue = HELD_RAISE_QUEUE;
-    write_value = value;
-  endfunction
-
-  function automatic void drive_held_frame_test();
-    int kind = held_round % HELD_KINDS;
-    bit slot_idle = !slot_busy && !look_busy;
-    bit frame_ended = port_id[HELD_PORT] != held_frame_id;
-    int target = held_target_queue();
-    if (!held_test || quiet || write_queue >= 0) return;
-    case (held_phase)
-      // An idle queue holds all but HELD_SHARED cells of the empty buffer. Nothing is charged.
-      HELD_SETTLE: begin
-        int held_sum = 0;
-        foreach (reserve[queue]) held_sum += reserve[queue];
-        if (held_sum != NUM_CELLS - HELD_SHARED) begin
-          write_queue = held_idle_queue();
-          write_value = reserve[write_queue] + NUM_CELLS - HELD_SHARED - held_sum;
-        end else if (slot_idle && free_cells == NUM_CELLS && release_pipe.size() == 0 &&
-                     replicator_fifo[0].size() == 0 && queue_list[target].size() == 0) begin
-          held_frame_id = port_id[HELD_PORT];
-          held_phase = HELD_HEAD;
-        end
-      end
-      HELD_HEAD: begin
-        if (frame_ended && slot_idle) begin
-          held_write(held_raise[kind]);
-          held_end_writes++;
-          held_since = cycle;
-          held_phase = HELD_CLEAN;
-        end else if (!frame_ended && slot_idle &&
-                     port_sent[HELD_PORT] == held_head_cells[kind]) begin
-          held_since = cycle;
-          held_write_at = cycle + 1 + (held_round * 7) % (HELD_CYCLES - 20);
-          held_phase = HELD_WAIT;
-        end
-      end
-      HELD_WAIT: begin
-        if (cycle == held_write_at) begin
-          held_write(held_raise[kind]);
-          held_first_writes += (held_head_cells[kind] == 1);
-        end
-        if (cycle >= held_since + HELD_CYCLES) held_phase = HELD_REST;
-      end
-      HELD_REST: begin
-        if (frame_ended) begin
-          held_since = cycle;
-          held_phase = HELD_CLEAN;
-        end
-      end
-      HELD_CLEAN: begin
-        if (cycle == held_since + 2) held_write(0);
-        if (queue_list[target].size() > 0 && !head_stall[target]) dequeue_queue = target;
-        if (cycle > held_since + 2 && reserve[HELD_RAISE_QUEUE] == 0 && free_cells == NUM_CELLS &&
-            release_pipe.size() == 0 && queue_list[target].size() == 0) begin
-          held_rounds_done++;
-          held_round++;
-          held_phase = HELD_SETTLE;
-        end
-      end
-      default: ;
-    endcase
-  endfunction
-
-  function automatic string finish_held_frame_test(string kind);
-    if (kind != "reserve_raise_held") return "";
-    $display("  held rounds %0d, raises after a first cell %0d, raises after a last cell %0d",
-             held_rounds_done, held_first_writes, held_end_writes);
-    if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
-    if (held_rounds_done < 2 * HELD_KINDS) return "every kind of round twice";
-    if (held_first_writes == 0) return "raise while only the first cell is written";
-    if (held_end_writes == 0) return "raise right after the last cell";
-    if (model.count_raise_used == 0) return "cell written from a raise";
-    return "";
-  endfunction
-
-  // CUT HELD FRAME TEST
-  // An idle queue's reserve of 4,000 keeps held above free in the empty buffer, so shared free is
-  // zero throughout. One port sends an exempt maximum frame to queue (2, 0), whose reserve of 64 is
-  // lowered to 0 or 10 while the frame is held, and the rest of the frame must come from free.
-  localparam int CUT_PORT = 1;
-  localparam int CUT_DESTINATION = 2;
+  // idle, then a RESERVE write lands in one of those idle cycles. Every round starts from an empty
+  // buffer, and the frame is cleared from its queue before the next.
+  //
+  // In reserve_raise_held an idle queue holds all but HOLD_SHARED cells of the empty buffer, and
+  // an empty queue is raised during the hold or in the idle cycle right after the last cell. The
+  // raise is written back to zero once the frame has gone.
+  //
+  // In reserve_cut_held an idle reserve of 4,000 keeps held above free, so shared free is zero
+  // throughout. The frame goes to queue (2, 0), whose reserve of 64 is lowered to 0 or 10 during
+  // the hold, and the rest of the frame must come from free.
+  localparam int HOLD_PORT = 1;
+  localparam int HOLD_CYCLES = 120;
+  localparam int HOLD_SHARED = 64;  // shared free at the start of every raise round
+  localparam int RAISE_KINDS = 6;
+  localparam int RAISE_QUEUE = 2;
+  localparam int CUT_KINDS = 4;
   localparam int CUT_RESERVE = 64;
   localparam int CUT_IDLE_RESERVE = 4000;
-  localparam int CUT_CYCLES = 120;
-  localparam int CUT_KINDS = 4;
 
   typedef enum int {
-    CUT_SETTLE,
-    CUT_HEAD,
-    CUT_WAIT,
-    CUT_REST,
-    CUT_CLEAN
-  } cut_phase_t;
+    HOLD_NONE,
+    HOLD_RAISE,
+    HOLD_CUT
+  } hold_mode_t;
 
-  // Cells written before the hold in each kind of round
+  typedef enum int {
+    HOLD_SETTLE,
+    HOLD_HEAD,
+    HOLD_WAIT,
+    HOLD_REST,
+    HOLD_CLEAN
+  } hold_phase_t;
+
+  // Cells written before the hold in each kind of round. A maximum frame means the raise follows
+  // the last cell.
+  int raise_head_cells[RAISE_KINDS] = '{1, 1, 1, 2, 31, MAX_FRAME_CELLS};
+  int raise_values[RAISE_KINDS] = '{40, 200, 33, 40, 40, 40};
   int cut_head_cells[CUT_KINDS] = '{3, 1, 12, 31};
 
-  bit cut_test = 0;
+  // Settings
+  hold_mode_t hold_mode = HOLD_NONE;
+  int hold_destination;
+  int hold_idle_queue;
+  int hold_kinds;
+  int hold_step;  // spreads the write over the hold from round to round
   int cut_value;
-  cut_phase_t cut_phase;
-  int cut_round;
-  int cut_since;
-  int cut_write_at;
-  int cut_frame_id;
+
+  // Round state
+  hold_phase_t hold_phase;
+  int hold_round;
+  int hold_since;
+  int hold_write_at;
+  int hold_frame_id;
+
+  // Results
+  int raise_first_writes;  // raises while only the first cell is written
+  int raise_end_writes;  // raises right after the last cell
   int cut_frames_whole;
   int cut_frames_cut;
 
-  function automatic int cut_target_queue();
-    return CUT_DESTINATION * NUM_CLASSES;
+  function automatic int hold_target_queue();
+    return hold_destination * NUM_CLASSES;
   endfunction
 
-  function automatic int cut_idle_queue();
-    return (NUM_PORTS - 1) * NUM_CLASSES + 1;
+  function automatic int hold_head_cells();
+    int kind = hold_round % hold_kinds;
+    return (hold_mode == HOLD_RAISE) ? raise_head_cells[kind] : cut_head_cells[kind];
   endfunction
 
-  function automatic bit configure_cut_held_test();
-    cut_test = 0;
+  function automatic bit configure_hold_test();
+    hold_mode = HOLD_NONE;
     case (test_name.substr(0, test_name.len() - BUILD.len() - 2))
-      "reserve_cut_held_0": cut_value = 0;
-      "reserve_cut_held_10": cut_value = 10;
+      "reserve_raise_held": hold_mode = HOLD_RAISE;
+      "reserve_cut_held_0": begin
+        hold_mode = HOLD_CUT;
+        cut_value = 0;
+      end
+      "reserve_cut_held_10": begin
+        hold_mode = HOLD_CUT;
+        cut_value = 10;
+      end
       default: return 0;
     endcase
-    cut_test = 1;
-    test_cycles = 4000;
+
+    if (hold_mode == HOLD_RAISE) begin
+      hold_destination = NUM_PORTS - 1;
+      hold_idle_queue = (NUM_PORTS - 2) * NUM_CLASSES + 1;
+      hold_kinds = RAISE_KINDS;
+      hold_step = 7;
+      test_cycles = 6000;
+      reserve_max = 0;
+      protected_reserve = 0;
+    end else begin
+      hold_destination = 2;
+      hold_idle_queue = (NUM_PORTS - 1) * NUM_CLASSES + 1;
+      hold_kinds = CUT_KINDS;
+      hold_step = 37;
+      test_cycles = 4000;
+    end
+
     pushout_enable_start = 0;
     reserve_write_percent = 0;
     load_percent = 100;
@@ -1485,93 +1367,156 @@ module mlw_admission_env
     return 1;
   endfunction
 
-  function automatic void shape_cut_held_frame(int port);
-    if (!cut_test) return;
+  function automatic void shape_hold_frame(int port);
+    if (hold_mode == HOLD_NONE) return;
     port_class[port] = 0;
-    port_destinations[port] = 16'(1) << CUT_DESTINATION;
+    port_destinations[port] = 16'(1) << hold_destination;
     port_error_at[port] = -1;
   endfunction
 
-  function automatic void reset_cut_held_test();
-    if (!cut_test) return;
-    cut_phase = CUT_SETTLE;
-    cut_round = 0;
-    cut_frame_id = -1;
+  function automatic void reset_hold_test();
+    if (hold_mode == HOLD_NONE) return;
+    hold_phase = HOLD_SETTLE;
+    hold_round = 0;
+    hold_frame_id = -1;
+    raise_first_writes = 0;
+    raise_end_writes = 0;
     cut_frames_whole = 0;
     cut_frames_cut = 0;
   endfunction
 
-  function automatic bit cut_port_offers(int port);
-    if (!cut_test) return 1;
-    if (port != CUT_PORT || port_id[port] != cut_frame_id) return 0;
-    if (cut_phase == CUT_HEAD) return port_sent[port] < cut_head_cells[cut_round%CUT_KINDS];
-    return cut_phase == CUT_REST;
+  function automatic bit hold_port_offers(int port);
+    if (hold_mode == HOLD_NONE) return 1;
+    if (port != HOLD_PORT || port_id[port] != hold_frame_id) return 0;
+    if (hold_phase == HOLD_HEAD) return port_sent[port] < hold_head_cells();
+    return hold_phase == HOLD_REST;
   endfunction
 
-  function automatic void drive_cut_held_test();
-    bit slot_idle = !slot_busy && !look_busy;
-    bit frame_ended = port_id[CUT_PORT] != cut_frame_id;
-    int target = cut_target_queue();
-    if (!cut_test || quiet || write_queue >= 0) return;
-    case (cut_phase)
-      CUT_SETTLE: begin
-        if (reserve[cut_idle_queue()] != CUT_IDLE_RESERVE) begin
-          write_queue = cut_idle_queue();
-          write_value = CUT_IDLE_RESERVE;
-        end else if (reserve[target] != CUT_RESERVE) begin
-          write_queue = target;
-          write_value = CUT_RESERVE;
-        end else if (slot_idle && free_cells == NUM_CELLS && release_pipe.size() == 0 &&
-                     replicator_fifo[0].size() == 0 && queue_list[target].size() == 0) begin
-          cut_frame_id = port_id[CUT_PORT];
-          cut_phase = CUT_HEAD;
+  function automatic void write_reserve(int queue, int value);
+    write_queue = queue;
+    write_value = value;
+  endfunction
+
+  // 1 while the starting reserves of a round are still being written
+  function automatic bit write_settle_reserves();
+    if (hold_mode == HOLD_RAISE) begin
+      int held_sum = 0;
+      foreach (reserve[queue]) held_sum += reserve[queue];
+      if (held_sum == NUM_CELLS - HOLD_SHARED) return 0;
+      write_reserve(hold_idle_queue,
+                    reserve[hold_idle_queue] + NUM_CELLS - HOLD_SHARED - held_sum);
+    end else if (reserve[hold_idle_queue] != CUT_IDLE_RESERVE) begin
+      write_reserve(hold_idle_queue, CUT_IDLE_RESERVE);
+    end else if (reserve[hold_target_queue()] != CUT_RESERVE) begin
+      write_reserve(hold_target_queue(), CUT_RESERVE);
+    end else begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit hold_round_cleared(int target);
+    if (free_cells != NUM_CELLS || release_pipe.size() != 0 || queue_list[target].size() != 0) begin
+      return 0;
+    end
+    if (hold_mode == HOLD_RAISE) return cycle > hold_since + 2 && reserve[RAISE_QUEUE] == 0;
+    return replicator_fifo[0].size() == 0;
+  endfunction
+
+  function automatic void drive_hold_test();
+    int kind;
+    int target;
+    bit slot_idle;
+    bit frame_ended;
+    if (hold_mode == HOLD_NONE || quiet || write_queue >= 0) return;
+    kind = hold_round % hold_kinds;
+    target = hold_target_queue();
+    slot_idle = !slot_busy && !look_busy;
+    frame_ended = port_id[HOLD_PORT] != hold_frame_id;
+
+    case (hold_phase)
+      HOLD_SETTLE: begin
+        if (!write_settle_reserves() && slot_idle && free_cells == NUM_CELLS &&
+            release_pipe.size() == 0 && replicator_fifo[0].size() == 0 &&
+            queue_list[target].size() == 0) begin
+          hold_frame_id = port_id[HOLD_PORT];
+          hold_phase = HOLD_HEAD;
         end
       end
-      CUT_HEAD: begin
-        if (slot_idle && port_sent[CUT_PORT] == cut_head_cells[cut_round%CUT_KINDS]) begin
-          cut_since = cycle;
-          cut_write_at = cycle + 1 + (cut_round * 37) % (CUT_CYCLES - 20);
-          cut_phase = CUT_WAIT;
+
+      HOLD_HEAD: begin
+        if (hold_mode == HOLD_RAISE && frame_ended && slot_idle) begin
+          write_reserve(RAISE_QUEUE, raise_values[kind]);
+          raise_end_writes++;
+          hold_since = cycle;
+          hold_phase = HOLD_CLEAN;
+        end else if (slot_idle && port_sent[HOLD_PORT] == hold_head_cells()) begin
+          hold_since = cycle;
+          hold_write_at = cycle + 1 + (hold_round * hold_step) % (HOLD_CYCLES - 20);
+          hold_phase = HOLD_WAIT;
         end
       end
-      CUT_WAIT: begin
-        if (cycle == cut_write_at) begin
-          write_queue = target;
-          write_value = cut_value;
+
+      HOLD_WAIT: begin
+        if (cycle == hold_write_at) begin
+          if (hold_mode == HOLD_RAISE) begin
+            write_reserve(RAISE_QUEUE, raise_values[kind]);
+            raise_first_writes += (raise_head_cells[kind] == 1);
+          end else begin
+            write_reserve(target, cut_value);
+          end
         end
-        if (cycle >= cut_since + CUT_CYCLES) cut_phase = CUT_REST;
+        if (cycle >= hold_since + HOLD_CYCLES) hold_phase = HOLD_REST;
       end
-      CUT_REST: begin
+
+      HOLD_REST: begin
         if (frame_ended) begin
-          bit whole = frame_table.exists(cut_frame_id) &&
-              frame_table[cut_frame_id].cells == MAX_FRAME_CELLS;
-          cut_frames_whole += whole;
-          cut_frames_cut += !whole;
-          cut_phase = CUT_CLEAN;
+          if (hold_mode == HOLD_CUT) begin
+            bit whole = frame_table.exists(hold_frame_id) &&
+                frame_table[hold_frame_id].cells == MAX_FRAME_CELLS;
+            cut_frames_whole += whole;
+            cut_frames_cut += !whole;
+          end
+          hold_since = cycle;
+          hold_phase = HOLD_CLEAN;
         end
       end
-      // pause of port 2 released
-      CUT_CLEAN: begin
+
+      // pause of the destination released
+      HOLD_CLEAN: begin
+        if (hold_mode == HOLD_RAISE && cycle == hold_since + 2) write_reserve(RAISE_QUEUE, 0);
         if (queue_list[target].size() > 0 && !head_stall[target]) dequeue_queue = target;
-        if (free_cells == NUM_CELLS && release_pipe.size() == 0 && queue_list[target].size() == 0
-            && replicator_fifo[0].size() == 0) begin
-          cut_round++;
-          cut_phase = CUT_SETTLE;
+        if (hold_round_cleared(target)) begin
+          hold_round++;
+          hold_phase = HOLD_SETTLE;
         end
       end
       default: ;
     endcase
   endfunction
 
-  function automatic string finish_cut_held_test(string kind);
-    if (kind != "reserve_cut_held_0" && kind != "reserve_cut_held_10") return "";
-    $display("  cut rounds %0d, frames whole %0d, frames cut %0d, exempt cells from free %0d",
-             cut_round, cut_frames_whole, cut_frames_cut, model.count_exempt_free);
-    if (model.count_cut != 0 || cut_frames_cut != 0) begin
-      fail("an admitted frame was cut in tail-drop mode");
-    end
-    if (cut_frames_whole < 2 * CUT_KINDS) return "every kind of round twice";
-    if (model.count_exempt_free == 0) return "exempt cell written from free below held";
+  function automatic string finish_hold_test(string kind);
+    case (kind)
+      "reserve_raise_held": begin
+        $display("  held rounds %0d, raises after a first cell %0d, raises after a last cell %0d",
+                 hold_round, raise_first_writes, raise_end_writes);
+        if (model.count_cut != 0) fail("an admitted frame was cut in tail-drop mode");
+        if (hold_round < 2 * RAISE_KINDS) return "every kind of round twice";
+        if (raise_first_writes == 0) return "raise while only the first cell is written";
+        if (raise_end_writes == 0) return "raise right after the last cell";
+        if (model.count_raise_used == 0) return "cell written from a raise";
+      end
+      "reserve_cut_held_0", "reserve_cut_held_10": begin
+        $display("  cut rounds %0d, frames whole %0d, frames cut %0d, exempt cells from free %0d",
+                 hold_round, cut_frames_whole, cut_frames_cut, model.count_exempt_free);
+        if (model.count_cut != 0 || cut_frames_cut != 0) begin
+          fail("an admitted frame was cut in tail-drop mode");
+        end
+        if (cut_frames_whole < 2 * CUT_KINDS) return "every kind of round twice";
+        if (model.count_exempt_free == 0) return "exempt cell written from free below held";
+      end
+      default: ;
+    endcase
     return "";
   endfunction
 
