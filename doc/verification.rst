@@ -694,6 +694,18 @@ reserve_cut_stale (V16, V8)      Pushout disabled and every port paused. 3 x NUM
                                  covers it, with the model's margins, but not with the cut's shortfall left
                                  in place. Nothing may be lost, the probe must be sent, and the model must
                                  find every frame admitted outside every margin
+reserve_cut_held (V16, V8)       Pushout disabled and every port paused, six rounds. One to three queues
+                                 of classes 1 to 5 get a RESERVE of 32 cells per frame charged to them
+                                 plus 40 to 72, and NUM_PORTS / 4 to NUM_PORTS / 2 sources each send
+                                 one frame of 18 to 32 cells, exempt on those reserves, paced or at one
+                                 beat per cycle, some stopped for a while after a few beats. The other
+                                 sources send random class 0 frames. An idle reserve takes held above
+                                 free by the charge reserves plus 8 to 200, before the frames start or
+                                 while they arrive. Each charge queue's RESERVE is then cut to 0 or to
+                                 about the cells it has charged, sometimes cut, restored and cut again.
+                                 No exempt frame may be lost, no DROP_COUNT of a charge queue may move,
+                                 and at least one cut must leave HELD_CELLS above FREE_CELLS with cells
+                                 of its frames still to come
 protected_turnover (V16, V8)     Plain sinks hold tready low while every port presents a one-cell frame. A
                                  maximum frame is then queued on every port, and a protected frame of 64, 128
                                  or 512 bytes behind it on one port. tready rises on every port in one cycle,

@@ -1972,6 +1972,243 @@ module mlw_pushout_harness
     pass();
   endtask
 
+  // RESERVE CUTS WITH HELD ABOVE FREE
+  localparam int HELD_ROUNDS = 6;
+  localparam int HELD_ROOM_SPARE = 40;  // above the model's reserve-room margin
+  localparam int HELD_START_GAP = 20;
+  localparam int HELD_CUT_SPREAD = 300;
+
+  // A paced MAC keeps receiving from its wire during a hold, and its 16-beat FIFO lasts about 65
+  // cycles, so paced holds stay shorter than that.
+  localparam int HELD_PACED_HOLD = 50;
+
+  int beats_in_frame[NUM_PORTS];
+
+  initial foreach (beats_in_frame[p]) beats_in_frame[p] = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (in_reset) beats_in_frame[p] = 0;
+      else if (s_axis_tvalid[p] && s_axis_tready[p])
+        beats_in_frame[p] = s_axis_tlast[p] ? 0 : beats_in_frame[p] + 1;
+    end
+  end
+
+  // Maximum frames into the paused ports until FREE_CELLS is a little above a target
+  task automatic fill_free(int target);
+    int free_cells;
+    read_register(REG_FREE_CELLS, free_cells);
+    traffic.paced = 1'b0;
+    for (int i = 0; i < (free_cells - target) / MAX_FRAME_CELLS; i++)
+      fill(i % NUM_PORTS, 1, FRAME_MAX_BYTES, 0, (i + 1) % NUM_PORTS);
+    wait_ingress_idle();
+    repeat (50) @(posedge clk);
+  endtask
+
+  // The port stops after some beats and goes on a number of cycles later
+  task automatic hold_for(int port, int beats, int cycles);
+    arm_hold(port, beats);
+    fork
+      begin
+        while (!ingress_hold[port]) @(posedge clk);
+        repeat (cycles) @(posedge clk);
+        hold_release[port] = 1'b1;
+      end
+    join_none
+  endtask
+
+  // The idle reserve takes held above free by a margin
+  task automatic raise_held(int idle_queue, int margin);
+    int value;
+    read_shared_free(value);
+    config_write(REG_RESERVE + 4 * idle_queue, reserve_now[idle_queue] + value + margin);
+  endtask
+
+  // Cells that a frame in flight has taken at its port, and all of them once it has ended
+  function automatic int cells_taken(mlw_frame f);
+    if (f.received) return cell_count(f.length);
+    return (beats_in_frame[f.port] + 7) / 8;
+  endfunction
+
+  task automatic test_reserve_cut_held();
+    int idle = queue_of(NUM_PORTS - 1, NUM_CLASSES - 2);
+    int reached = 0;
+    int writes = 0;
+    int exempt_total = 0;
+    int lost = 0;
+    string first_lost;
+    string first_drop = "";
+    start_paused_tail_drop(3_000_000);
+
+    for (int round = 0; round < HELD_ROUNDS; round++) begin
+      int exempt_count = rng.range(NUM_PORTS / 4, NUM_PORTS / 2);
+      int charge_count = rng.range(1, 3);
+      int base = rng.range(0, NUM_PORTS - 1);
+      bit raise_in_flight = rng.chance(50);
+      bit paced = rng.chance(50);
+      int charge_queue[$];
+      int charge_reserve[$];
+      int charge_frames[$];
+      int drops_before[$];
+      int order[$];
+      mlw_frame exempt[$];
+      int exempt_charge[$];
+      int reserve_total = 0;
+      int margin;
+      int waited;
+      bit starting;
+
+      // Charge queues of classes 1 to 5, each with room for its frames
+      while (charge_queue.size() < charge_count) begin
+        int q = queue_of(rng.range(0, NUM_PORTS - 1), rng.range(1, 5));
+        bit taken = 1'b0;
+        foreach (charge_queue[k]) if (charge_queue[k] == q) taken = 1'b1;
+        if (taken) continue;
+        charge_queue.push_back(q);
+        charge_frames.push_back(0);
+      end
+      for (int i = 0; i < exempt_count; i++) begin
+        int k = (i < charge_count) ? i : rng.range(0, charge_count - 1);
+        exempt_charge.push_back(k);
+        charge_frames[k]++;
+      end
+
+      // Pool
+      foreach (charge_queue[k]) begin
+        charge_reserve.push_back(MAX_FRAME_CELLS * charge_frames[k] +
+                                 rng.range(HELD_ROOM_SPARE, HELD_ROOM_SPARE + 32));
+        reserve_total += charge_reserve[k];
+      end
+      fill_free(PROTECTED_RESERVE * NUM_PORTS + reserve_total + rng.range(200, 600));
+      foreach (charge_queue[k]) begin
+        int value;
+        read_register(REG_DROP_COUNT + 4 * charge_queue[k], value);
+        drops_before.push_back(value);
+        config_write(REG_RESERVE + 4 * charge_queue[k], charge_reserve[k]);
+      end
+      margin = reserve_total + rng.range(8, 200);
+      repeat (4) @(posedge clk);
+      if (raise_in_flight) set_shared_free(idle, rng.range(0, 160));
+      else raise_held(idle, margin);
+
+      // Exempt frames and tail-drop traffic from the other sources
+      traffic.paced = paced;
+      for (int s = 0; s < NUM_PORTS - exempt_count; s++) begin
+        int source = (base + exempt_count + s) % NUM_PORTS;
+        for (int i = rng.range(1, 3); i > 0; i--) begin
+          traffic.add_directed(traffic.make_frame(source, rng.range(64, FRAME_MAX_BYTES), 0,
+                                                  1 << rng.range(0, NUM_PORTS - 1)));
+        end
+      end
+      for (int i = 0; i < exempt_count; i++) begin
+        int source = (base + i) % NUM_PORTS;
+        int q = charge_queue[exempt_charge[i]];
+        mlw_frame f = traffic.make_frame(source, rng.range(1100, FRAME_MAX_BYTES), q % NUM_CLASSES,
+                                         1 << (q / NUM_CLASSES));
+        if (paced && rng.chance(30)) hold_for(source, rng.range(8, 120), rng.range(20, HELD_PACED_HOLD));
+        if (!paced && rng.chance(50)) hold_for(source, rng.range(8, 120), rng.range(60, 240));
+        exempt.push_back(f);
+        traffic.add_directed(f);
+        repeat (rng.range(0, HELD_START_GAP)) @(posedge clk);
+      end
+      if (raise_in_flight) begin
+        repeat (rng.range(40, 200)) @(posedge clk);
+        raise_held(idle, margin);
+      end
+
+      // Every exempt frame past its first cell before the first cut
+      waited = 0;
+      do begin
+        @(posedge clk);
+        starting = 1'b0;
+        foreach (exempt[i]) begin
+          if (!exempt[i].received && beats_in_frame[exempt[i].port] < 8) starting = 1'b1;
+        end
+        if (++waited > 5000) fail("testbench: the exempt frames did not start");
+      end while (starting);
+      repeat (30) @(posedge clk);
+
+      // Cut each charge queue's reserve to about the cells it has charged
+      for (int k = 0; k < charge_count; k++) order.push_back(k);
+      for (int k = charge_count - 1; k > 0; k--) begin
+        int j = rng.range(0, k);
+        int swap = order[k];
+        order[k] = order[j];
+        order[j] = swap;
+      end
+      foreach (order[j]) begin
+        int k = order[j];
+        int q = charge_queue[k];
+        int charged = 0;
+        int remaining = 0;
+        int value;
+        int free_before, held_before, free_after, held_after;
+        longint write_cycle;
+        repeat (rng.range(0, paced ? HELD_CUT_SPREAD : HELD_CUT_SPREAD / 3)) @(posedge clk);
+        read_register(REG_FREE_CELLS, free_before);
+        read_register(REG_HELD_CELLS, held_before);
+        foreach (exempt[i]) begin
+          if (exempt_charge[i] != k) continue;
+          charged += cells_taken(exempt[i]);
+          if (!exempt[i].received) remaining += cell_count(exempt[i].length) - cells_taken(exempt[i]);
+        end
+        value = rng.chance(40) ? 0 : rng.range(0, charged + 4);
+        if (rng.chance(30)) begin
+          config_write(REG_RESERVE + 4 * q, value);
+          repeat (REPEAT_GAP) @(posedge clk);
+          config_write(REG_RESERVE + 4 * q, charge_reserve[k]);
+          repeat (REPEAT_GAP) @(posedge clk);
+        end
+        config_write(REG_RESERVE + 4 * q, value);
+        write_cycle = cycle;
+        writes++;
+        repeat (4) @(posedge clk);
+        read_register(REG_FREE_CELLS, free_after);
+        read_register(REG_HELD_CELLS, held_after);
+        if (held_after > free_after && value < charged + remaining - 1 && remaining > 1) reached++;
+        $display(
+            "round %0d: RESERVE[%0d] %0d to %0d in cycle %0d, about %0d cells charged and %0d to come, FREE_CELLS %0d HELD_CELLS %0d before, %0d and %0d after",
+            round, q, charge_reserve[k], value, write_cycle, charged, remaining, free_before,
+            held_before, free_after, held_after);
+      end
+
+      // Nothing charged to a cut queue dropped, and every exempt frame sent
+      wait_ingress_idle();
+      foreach (charge_queue[k]) begin
+        int value;
+        read_register(REG_DROP_COUNT + 4 * charge_queue[k], value);
+        if (value != drops_before[k] && first_drop == "") begin
+          first_drop = $sformatf("round %0d, DROP_COUNT[%0d] from %0d to %0d", round,
+                                 charge_queue[k], drops_before[k], value);
+        end
+        config_write(REG_RESERVE + 4 * charge_queue[k], 0);
+      end
+      config_write(REG_RESERVE + 4 * idle, 0);
+      drain();
+      pause_directed <= '1;
+      foreach (exempt[i]) begin
+        exempt_total++;
+        if (exempt[i].delivered == exempt[i].dest) continue;
+        if (lost++ == 0) begin
+          first_lost = $sformatf("round %0d, %s charged to queue %0d", round, frame_name(exempt[i]),
+                                 charge_queue[exempt_charge[i]]);
+        end
+      end
+    end
+
+    check_statistics();
+    figure("exempt frames cut, RESERVE cuts with held above free and cells to come", $sformatf(
+           "%0d of %0d, %0d of %0d", lost, exempt_total, reached, writes));
+    if (lost != 0) begin
+      fail($sformatf("%0d of %0d exempt frames were cut after a RESERVE cut, first %s", lost,
+                     exempt_total, first_lost));
+    end
+    if (first_drop != "") fail($sformatf("a cut queue counted a drop, %s", first_drop));
+    if (reached == 0) fail("testbench: no RESERVE cut left held above free with cells to come");
+    check_model();
+    pass();
+  endtask
+
   // The model must find a group frame admitted at its first cell outside every margin
   function automatic void require_certain(mlw_frame f);
     if (!model.frame_table.exists(f.key) || !model.frame_table[f.key].certain ||
@@ -2456,6 +2693,7 @@ module mlw_pushout_harness
       "tail_drop_reserves": test_tail_drop_reserves();
       "reserve_cut_repeat": test_reserve_cut_repeat();
       "reserve_cut_stale": test_reserve_cut_stale();
+      "reserve_cut_held": test_reserve_cut_held();
       "protected_turnover": test_protected_turnover();
       "first_cell_raise": test_first_cell_raise();
       "last_copy_promise": test_last_copy_promise();
