@@ -773,6 +773,8 @@ tail_drop_reserves frames cut, raise and cut   0 of 8, 0 of 4         0 of 4, 0 
 reserve_cut_repeat exempt frames cut           0 of 8                 0 of 4
 reserve_cut_repeat probe in flight, after      sent, sent             sent, sent
 reserve_cut_stale probe after the cut          sent                   sent
+reserve_cut_held exempt frames cut             0 of 37                0 of 19
+reserve_cut_held cuts with held above free     11 of 13               9 of 10
 protected_turnover protected first beat        mean 8.2, most 9       mean 8.2, most 9
 protected_turnover any port's first beat       most 37                most 21
 first_cell_raise rounds with the frame cut     0 of 8                 0 of 8
@@ -791,6 +793,16 @@ Open findings:
   plus the model's reserve-room margin of 36. The model therefore leaves the frame's first cell
   open and follows the ports, and the test rests on its own checks. With a RESERVE of 100 in place
   of 64 the model decides all 32 cells exactly.
+* reserve_cut_held passes on its list seeds and on seeds 2001 to 2030 on V16, and no exempt frame
+  was cut on any seed of either build. On V8 seeds 2008, 2009, 2011 and 2013 fail on the model. In
+  a round at one beat per cycle, the first cells of seven sources reach the ports in the same cycle
+  with shared free near 150. The model takes them in port order and decides the first one (frame
+  1:12 at seed 2013) outside its margins with no frame in flight. The block dropped that frame and
+  counted it in DROP_COUNT. The write slot's round robin can put four or more of the other frames
+  ahead of it, and shared free is then short of the 32 cells plus their rests that the tail-drop
+  check needs. Frames from different ports meet in a free order, so this points at the model's
+  tail-reservation margin (80 cells on V8), which covers fewer frames than can go first. The
+  block's slot order in those cycles was not traced.
 
 Resolved findings:
 
