@@ -720,6 +720,18 @@ reserve_cut_stale (V16, V8)      Pushout disabled and every port paused. 3 x NUM
                                  covers it, with the model's margins, but not with the cut's shortfall left
                                  in place. Nothing may be lost, the probe must be sent, and the model must
                                  find every frame admitted outside every margin
+reserve_cut_held (V16, V8)       Pushout disabled and every port paused, six rounds. One to three queues
+                                 of classes 1 to 5 get a RESERVE of 32 cells per frame charged to them
+                                 plus 40 to 72, and NUM_PORTS / 4 to NUM_PORTS / 2 sources each send
+                                 one frame of 18 to 32 cells, exempt on those reserves, paced or at one
+                                 beat per cycle, some stopped for a while after a few beats. The other
+                                 sources send random class 0 frames. An idle reserve takes held above
+                                 free by the charge reserves plus 8 to 200, before the frames start or
+                                 while they arrive. Each charge queue's RESERVE is then cut to 0 or to
+                                 about the cells it has charged, sometimes cut, restored and cut again.
+                                 No exempt frame may be lost, no DROP_COUNT of a charge queue may move,
+                                 and at least one cut must leave HELD_CELLS above FREE_CELLS with cells
+                                 of its frames still to come
 protected_turnover (V16, V8)     Plain sinks hold tready low while every port presents a one-cell frame. A
                                  maximum frame is then queued on every port, and a protected frame of 64, 128
                                  or 512 bytes behind it on one port. tready rises on every port in one cycle,
@@ -810,6 +822,8 @@ tail_drop_reserves frames cut, raise and cut   0 of 8, 0 of 4         0 of 4, 0 
 reserve_cut_repeat exempt frames cut           0 of 8                 0 of 4
 reserve_cut_repeat probe in flight, after      sent, sent             sent, sent
 reserve_cut_stale probe after the cut          sent                   sent
+reserve_cut_held exempt frames cut             0 of 37                0 of 19
+reserve_cut_held cuts with held above free     11 of 13               9 of 10
 protected_turnover protected first beat        mean 8.2, most 9       mean 8.2, most 9
 protected_turnover any port's first beat       most 37                most 21
 first_cell_raise rounds with the frame cut     0 of 8                 0 of 8
@@ -833,6 +847,16 @@ Open findings:
   leaves those first cells open and follows the ports, so these tests rest on their own checks of
   FREE_CELLS, HELD_CELLS and DROP_COUNT. With a RESERVE of 100 in place of 64, exempt_reserve_cut
   is decided exactly on all 32 cells.
+* reserve_cut_held passes on its list seeds and on seeds 2001 to 2030 on V16, and no exempt frame
+  was cut on any seed of either build. On V8 seeds 2008, 2009, 2011 and 2013 fail on the model. In
+  a round at one beat per cycle, the first cells of seven sources reach the ports in the same cycle
+  with shared free near 150. The model takes them in port order and decides the first one (frame
+  1:12 at seed 2013) outside its margins with no frame in flight. The block dropped that frame and
+  counted it in DROP_COUNT. The write slot's round robin can put four or more of the other frames
+  ahead of it, and shared free is then short of the 32 cells plus their rests that the tail-drop
+  check needs. Frames from different ports meet in a free order, so this points at the model's
+  tail-reservation margin (80 cells on V8), which covers fewer frames than can go first. The
+  block's slot order in those cycles was not traced.
 
 Resolved findings:
 
