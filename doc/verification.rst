@@ -856,7 +856,8 @@ Open findings:
   ahead of it, and shared free is then short of the 32 cells plus their rests that the tail-drop
   check needs. Frames from different ports meet in a free order, so this points at the model's
   tail-reservation margin (80 cells on V8), which covers fewer frames than can go first. The
-  block's slot order in those cycles was not traced.
+  block's slot order in those cycles was not traced. Seed 2013 is in the V8 list as
+  v8_reserve_cut_held_2013, a known failure.
 
 Resolved findings:
 

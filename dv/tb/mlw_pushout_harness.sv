@@ -1996,7 +1996,7 @@ module mlw_pushout_harness
   end
 
   // Maximum frames into the paused ports until FREE_CELLS is a little above a target
-  task automatic fill_free(int target);
+  task automatic fill_above(int target);
     int free_cells;
     read_register(REG_FREE_CELLS, free_cells);
     traffic.paced = 1'b0;
@@ -2080,7 +2080,7 @@ module mlw_pushout_harness
                                  rng.range(HELD_ROOM_SPARE, HELD_ROOM_SPARE + 32));
         reserve_total += charge_reserve[k];
       end
-      fill_free(PROTECTED_RESERVE * NUM_PORTS + reserve_total + rng.range(200, 600));
+      fill_above(PROTECTED_RESERVE * NUM_PORTS + reserve_total + rng.range(200, 600));
       foreach (charge_queue[k]) begin
         int value;
         read_register(REG_DROP_COUNT + 4 * charge_queue[k], value);

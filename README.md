@@ -206,11 +206,13 @@ and report on every test run without failing it.
   counters and status registers are checked exactly.
 - The soak tests (`dv/tb/soak_v16`, `soak_v8`, `soak_small`) ran three more seeds each at full
   length (161 to 172, 261 to 272 and 361 to 372) on the build before this one, and all passed but
-  `v16_soak_a_161`, which passes on this build. The tail-drop soak is left out at the small size,
-  where tail drop admits a frame only while no other frame is in flight. The lossless check of the
-  protected class is skipped in tail- drop mode and near reserve raises, and the RX_FRAMES and
-  TX_FRAMES counters are compared within a 64-cycle window, because the specification gives no delay
-  from the port to the counter.
+  `v16_soak_a_161`, which passes on this build. A probe run found `v16_soak_a_1202` failing on the
+  RTL before this build and with a first form of its tail-drop mend, with FREE_CELLS 31 cells above
+  the model at a drain point. It passes on this build and stays in the list, and the cause was not
+  traced. The tail-drop soak is left out at the small size, where tail drop admits a frame only
+  while no other frame is in flight. The lossless check of the protected class is skipped in tail-
+  drop mode and near reserve raises, and the RX_FRAMES and TX_FRAMES counters are compared within a
+  64-cycle window, because the specification gives no delay from the port to the counter.
 - Every copy that a pushout removes promises its frame's cells until the queue manager counts its
   release, because the engine cannot see whether other copies remain. A copy that was not the last
   therefore holds its cells against the cell trigger until its count, and the next copy of its
@@ -237,6 +239,13 @@ and report on every test run without failing it.
   and DROP_COUNT. Their rooms and shared free sit inside the reference model's margins, so the
   model follows the block's first-cell decisions there instead of checking them. The unit tests of
   the same cases are checked cycle by cycle against the unit model.
+- `v8_reserve_cut_held_2013` fails and is listed in `dv/known_failures.txt`. Seven first cells
+  reach the ports in one cycle, the reference model decides the first by port order as admitted
+  for certain, and the block drops it. The write slot's round robin may serve several of the
+  others first, which the model's tail-reservation margin does not cover, but the block's order in
+  that cycle was not traced. The test's list seed passes on V16 and V8, and a probe over seeds 2001
+  to 2030 failed only on V8 seeds 2008, 2009, 2011 and 2013, all in this way, with no exempt frame
+  cut (`make test TEST=v8_reserve_cut_held`).
 - V8's maximum tree lags the keys by about three cycles, so several pushouts can land on one queue
   before Max moves. The pushout port re-checks each one, so no reserve is broken.
 - The register cases run on the small build only. The V16 and V8 register maps are checked by
