@@ -498,6 +498,22 @@ module mlw_admission_env
     return id;
   endfunction
 
+  // Stored unicast frame placed straight into a queue, with no charge
+  function automatic void queue_stored_frame(int queue, int cells);
+    int id = take_frame_id();
+    frame_table[id] = '{
+        cells: cells,
+        planned: 1,
+        released: 0,
+        charge_target: 0,
+        charge_cells: 0
+    };
+    queue_list[queue].push_back('{id: id, cells: cells, multicast: 0});
+    queue_cells[queue] += cells;
+    entries_in_queues++;
+    free_cells -= cells;
+  endfunction
+
   function automatic void new_frame(int port);
     port_cells[port] = $urandom_range(frame_cells_max, frame_cells_min);
     port_sent[port] = 0;
@@ -575,20 +591,9 @@ module mlw_admission_env
     while (NUM_CELLS - free_cells < preload_cells && entries_in_queues < entry_pool / 2) begin
       int queue = $urandom_range(NUM_QUEUES - 1, 0);
       int cells = $urandom_range(frame_cells_max, 1);
-      int id = take_frame_id();
       if (queue % NUM_CLASSES == PROTECTED) queue--;
       if (cells > free_cells) cells = free_cells;
-      frame_table[id] = '{
-          cells: cells,
-          planned: 1,
-          released: 0,
-          charge_target: 0,
-          charge_cells: 0
-      };
-      queue_list[queue].push_back('{id: id, cells: cells, multicast: 0});
-      queue_cells[queue] += cells;
-      entries_in_queues++;
-      free_cells -= cells;
+      queue_stored_frame(queue, cells);
     end
     model.reset();
   endfunction
@@ -1798,19 +1803,7 @@ module mlw_admission_env
     while (free_cells > script_free) begin
       int cells = (free_cells - script_free < MAX_FRAME_CELLS) ? free_cells - script_free :
           MAX_FRAME_CELLS;
-      int queue = fill_port * NUM_CLASSES + PROTECTED;
-      int id = take_frame_id();
-      frame_table[id] = '{
-          cells: cells,
-          planned: 1,
-          released: 0,
-          charge_target: 0,
-          charge_cells: 0
-      };
-      queue_list[queue].push_back('{id: id, cells: cells, multicast: 0});
-      queue_cells[queue] += cells;
-      entries_in_queues++;
-      free_cells -= cells;
+      queue_stored_frame(fill_port * NUM_CLASSES + PROTECTED, cells);
       fill_port = (fill_port + 1) % NUM_PORTS;
     end
   endfunction
