@@ -134,7 +134,7 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Paused two-copy case: copies lost against exact pushout | V16 8 against 8, V8 9 against 8 | within two copies | `make test TEST=v16_paused_two_copy` |
 | Write slot with every port sending one-beat frames, V16 and V8 | 1.000 cells per cycle (1,669 in 1,669 and 1,861 in 1,861 cycles) | one cell per cycle | `make test TEST=v16_slot_rate`, `TEST=v8_slot_rate` |
 | Read slot worst case from the ports (half the ports turning over together, the others with refills due), V16 and V8 | no underrun; turnover gaps at most 29 (V16) and 17 (V8) cycles | no underrun; 43 cycles | `make test TEST=v16_egress_worst_case`, `TEST=v8_egress_worst_case` |
-| Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 455 lines and 99.4% of 670 branches (99.4% and 99.3% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.2% of 170 and 98.3% of 172; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
+| Line and branch coverage, unit and top-level tests merged, per block | traffic manager 100.0% of 465 lines and 99.6% of 684 branches (99.4% and 99.4% before exclusions); replication engine 100.0% of 105 and 99.4% of 166; scheduled-traffic egress 98.2% of 170 and 98.3% of 172; every exclusion with its reason in `dv/coverage/exclusions.txt` | 90% each | `make coverage` |
 | Test plan cover points | 74 of 74 hit: 14 of the traffic manager, 5 of the APB access stage, 41 of the replication engine, 14 of the scheduled-traffic egress | all | `make coverage` |
 | Proofs at 4 ports, 2 classes, 32 cells (and the 64-way tree) | 12 of 12 pass; conservation and the Max staleness bound unbounded, ownership to depth 12 (cells) and 7 (entries), block-level cell conservation and ownership to depth 15 | pass | `make formal` |
 | Murphi models of the replication engine's sequence recovery (messages, and the decision stage cycle by cycle) | no error; 158,976 and 123,930 states, checked in 13 s and 7 s (about 150 s and 110 s at a load near 30) | no error within five minutes each | `make model` |
@@ -147,7 +147,7 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Scheduled-traffic egress alone (`mlw_tas`) | 104,677 cells, 9,593 flops, 5 SRAM macros, 2.610 mm2; worst setup slack +2.852 ns slow (from `s_axis_tuser` to the 67-bit busy time) and +7.308 ns fast; hold -0.491 ns slow and -0.249 ns fast before layout, at the open-time table's macro inputs | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=tas` |
 | Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
 | Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
-| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 290 tests passed, 0 failed, no known failures; coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 439 passed, 0 failed in 35 minutes (lint 16 s, elaboration 40 s, proofs 157 s, coverage 1,264 s, mutants 586 s) in a fresh clone, with little else running | half an hour | `.ci/run` |
+| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 30 minutes (lint 9 s, elaboration 23 s, proofs 151 s, coverage 1,133 s, mutants 355 s) in a fresh clone, sharing the machine for its first 17 minutes with the coverage stage of an interrupted run | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
 test that covers it.
@@ -306,7 +306,7 @@ and report on every test run without failing it.
   express frame for about 142 byte times (the tests saw at most 111). The specification's settle
   bound for a time step is stated for a step alone, while the tests count it from the switch when a
   list switches after a step.
-- `.ci/run` took 35 minutes on the 8-core machine with little else running, against the half hour
-  it aims at. It has not been run on a two-core machine, which would take several times as long.
-  The longest builds are V8's pushout folder (813 s) and the replication engine's
-  top-level folder (697 s).
+- `.ci/run` took 30 minutes on the 8-core machine, the half hour it aims at, while it shared the
+  machine for its first 17 minutes with the coverage stage of an interrupted run. It has not been
+  run on a two-core machine, which would take several times as long. The longest build is V8's
+  pushout folder (1,102 s in that run, 813 s in an earlier quiet one).
