@@ -1360,6 +1360,12 @@ module mlw_admission_env
       test_cycles = 4000;
     end
 
+    directed_maximum_frames();
+    return 1;
+  endfunction
+
+  // Tail drop with maximum frames only, every port sending and nothing random
+  function automatic void directed_maximum_frames();
     pushout_enable_start = 0;
     reserve_write_percent = 0;
     load_percent = 100;
@@ -1369,7 +1375,6 @@ module mlw_admission_env
     protected_percent = 0;
     frame_cells_min = MAX_FRAME_CELLS;
     frame_cells_max = MAX_FRAME_CELLS;
-    return 1;
   endfunction
 
   function automatic void shape_hold_frame(int port);
@@ -1759,15 +1764,7 @@ module mlw_admission_env
     endcase
     script_test = 1;
     test_cycles = 1500;
-    pushout_enable_start = 0;
-    reserve_write_percent = 0;
-    load_percent = 100;
-    drain_percent = 0;
-    error_percent = 0;
-    multicast_percent = 0;
-    protected_percent = 0;
-    frame_cells_min = MAX_FRAME_CELLS;
-    frame_cells_max = MAX_FRAME_CELLS;
+    directed_maximum_frames();
     return 1;
   endfunction
 
