@@ -149,9 +149,10 @@ model:
 	done; exit $$status
 
 # SYNTHESIS
-# Flow runs are long, so they run niced on at most FLOW_CORES cores, each step under a time limit.
-SYNTH_VARIANTS ?= v16 v8
-FLOW_CORES ?= 3
+# Flow runs are long, so they run niced, each step under a time limit, on every core unless FLOW_CORES
+# says otherwise. Every variant is run even after one fails, and the report then judges them all.
+SYNTH_VARIANTS ?= v16 v8 frer tas
+FLOW_CORES ?= $(JOBS)
 SYNTH_TIMEOUT ?= 10800
 FLOW_MAKE = nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk
 
@@ -161,15 +162,18 @@ flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL    $@ (FLOW_HOME does not name OpenROAD-flow-scripts)"; exit 1; }
 
 synth: flow-home
-	@for variant in $(SYNTH_VARIANTS); do \
-	  mkdir -p $(BUILD)/syn/$$variant && \
-	  timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) synth \
-	    > $(BUILD)/syn/$$variant/flow.log 2>&1 || { echo "FAIL    synth $$variant (see $(BUILD)/syn/$$variant/flow.log)"; tail -n 25 $(BUILD)/syn/$$variant/flow.log; exit 1; }; \
-	  timeout 1800 $(FLOW_MAKE) -C $(BUILD)/syn/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) \
-	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing \
-	    > $(BUILD)/syn/$$variant/timing.log 2>&1 || { echo "FAIL    timing $$variant (see $(BUILD)/syn/$$variant/timing.log)"; tail -n 25 $(BUILD)/syn/$$variant/timing.log; exit 1; }; \
-	done
-	@python3 scripts/synth_report.py $(addprefix $(BUILD)/syn/,$(SYNTH_VARIANTS))
+	@status=0; for variant in $(SYNTH_VARIANTS); do \
+	  folder=$(BUILD)/syn/$$variant; mkdir -p $$folder; rm -f $$folder/timing.log; \
+	  if ! timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $$folder VARIANT=$$variant NUM_CORES=$(FLOW_CORES) synth > $$folder/flow.log 2>&1; then \
+	    echo "FAIL    synth $$variant (see $$folder/flow.log)"; tail -n 25 $$folder/flow.log; status=1; continue; \
+	  fi; \
+	  if ! timeout 1800 $(FLOW_MAKE) -C $$folder VARIANT=$$variant NUM_CORES=$(FLOW_CORES) \
+	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/timing.tcl RUN_LOG_NAME_STEM=synth_timing > $$folder/timing.log 2>&1; then \
+	    echo "FAIL    timing $$variant (see $$folder/timing.log)"; tail -n 25 $$folder/timing.log; status=1; \
+	  fi; \
+	done; \
+	python3 scripts/synth_report.py $(addprefix $(BUILD)/syn/,$(SYNTH_VARIANTS)) || status=1; \
+	exit $$status
 
 # Generic gates and flops per unit, without technology mapping, to find a unit that blows up.
 GATES_TIMEOUT ?= 3600
@@ -184,22 +188,28 @@ $(BUILD)/gates/%.txt: $(wildcard rtl/*.sv) syn/unit_gates.tcl
 	  && mv $@.tmp $@ || { echo "FAIL    synth-gates $* (see $(BUILD)/gates/$*.log)"; tail -n 25 $(BUILD)/gates/$*.log; exit 1; }
 
 # LAYOUT
-# The full block is far beyond what routes in an hour, so its units are laid out one by one, most at
-# reduced size (see the variants in syn/config.mk). Every unit but the reset synchronizer is listed.
-PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr cell_buffer
+# The traffic manager is far beyond what routes in an hour, so its units are laid out one by one, most
+# at reduced size (see the variants in syn/config.mk). Every unit but the reset synchronizer is
+# listed, and the two further blocks follow. Each variant has its own time limit, every variant is
+# run even after one fails, and the report then judges them all.
+PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr cell_buffer frer tas
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_TIMEOUT ?= 7200
 
 pnr: flow-home
-	@for variant in $(PNR_VARIANTS); do \
-	  mkdir -p $(PNR_BUILD)/$$variant && \
-	  timeout $(PNR_TIMEOUT) $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) finish \
-	    > $(PNR_BUILD)/$$variant/flow.log 2>&1 || { echo "FAIL    pnr $$variant (see $(PNR_BUILD)/$$variant/flow.log)"; tail -n 25 $(PNR_BUILD)/$$variant/flow.log; exit 1; }; \
-	  timeout 1800 $(FLOW_MAKE) -C $(PNR_BUILD)/$$variant VARIANT=$$variant NUM_CORES=$(FLOW_CORES) \
-	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/layout_timing.tcl RUN_LOG_NAME_STEM=layout_timing \
-	    > $(PNR_BUILD)/$$variant/timing.log 2>&1 || { echo "FAIL    layout timing $$variant (see $(PNR_BUILD)/$$variant/timing.log)"; tail -n 25 $(PNR_BUILD)/$$variant/timing.log; exit 1; }; \
-	done
-	@python3 scripts/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_VARIANTS))
+	@status=0; for variant in $(PNR_VARIANTS); do \
+	  folder=$(PNR_BUILD)/$$variant; mkdir -p $$folder; rm -f $$folder/timing.log; started=$$SECONDS; \
+	  if ! timeout $(PNR_TIMEOUT) $(FLOW_MAKE) -C $$folder VARIANT=$$variant NUM_CORES=$(FLOW_CORES) finish > $$folder/flow.log 2>&1; then \
+	    echo "FAIL    pnr $$variant (see $$folder/flow.log)"; tail -n 25 $$folder/flow.log; status=1; continue; \
+	  fi; \
+	  if ! timeout 1800 $(FLOW_MAKE) -C $$folder VARIANT=$$variant NUM_CORES=$(FLOW_CORES) \
+	    run RUN_SCRIPT=$(SOURCE_ROOT)/syn/layout_timing.tcl RUN_LOG_NAME_STEM=layout_timing > $$folder/timing.log 2>&1; then \
+	    echo "FAIL    layout timing $$variant (see $$folder/timing.log)"; tail -n 25 $$folder/timing.log; status=1; continue; \
+	  fi; \
+	  echo "layout $$variant took $$((SECONDS - started)) s on $(FLOW_CORES) cores"; \
+	done; \
+	python3 scripts/pnr_report.py $(addprefix $(PNR_BUILD)/,$(PNR_VARIANTS)) || status=1; \
+	exit $$status
 
 # GATE-LEVEL CHECK
 # The block is laid out unit by unit. The five units that are laid out at the small build's size

@@ -47,10 +47,12 @@ def report_variant(folder, corners):
     area = search(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$", text, log)
     unrouted = int(search(r"^ROUTING\nunrouted nets (\d+)$", text, log).group(1))
     violations = route_violations(folder)
+    constraints = search(r"^CONSTRAINTS\nconstraint check (clean|failed)$", text, log).group(1)
     print(f"{folder.name}: {cells} cells, {macros} macros, {float(area.group(1)) / 1e6:.3f} mm2, "
-          f"{area.group(2)}% utilization, {unrouted} unrouted nets, {violations} router DRC violations")
+          f"{area.group(2)}% utilization, {unrouted} unrouted nets, {violations} router DRC violations, "
+          f"constraint check {constraints}")
 
-    failed = violations > 0 or unrouted > 0
+    failed = violations > 0 or unrouted > 0 or constraints != "clean"
     sections = re.split(r"^(SETUP|HOLD) (\S+)$", text, flags=re.MULTILINE)
     slacks = {}
     for check, corner, body in zip(sections[1::3], sections[2::3], sections[3::3]):
@@ -76,12 +78,13 @@ def main():
     for folder in args.folders:
         try:
             if report_variant(folder, args.corners.split()):
+                print(f"FAIL    pnr {folder.name}: unrouted nets, DRC violations, unconstrained paths or negative slack")
                 failed.append(folder.name)
         except ReportError as error:
             print(f"FAIL    pnr {folder.name}: {error}")
-            return 1
+            failed.append(folder.name)
     if failed:
-        print(f"FAIL    pnr: DRC violations or negative slack in {' '.join(failed)}")
+        print(f"FAIL    pnr: {' '.join(failed)} of {' '.join(folder.name for folder in args.folders)}")
         return 1
     print(f"PASS    pnr {' '.join(folder.name for folder in args.folders)}")
     return 0

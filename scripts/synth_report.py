@@ -182,12 +182,13 @@ def main():
     for folder in args.folders:
         try:
             if report_variant(folder, args.corners.split()):
+                print(f"FAIL    synth {folder.name}: negative setup slack")
                 failed.append(folder.name)
         except ReportError as error:
             print(f"FAIL    synth {folder.name}: {error}")
-            return 1
+            failed.append(folder.name)
     if failed:
-        print(f"FAIL    synth: negative setup slack in {' '.join(failed)}")
+        print(f"FAIL    synth: {' '.join(failed)} of {' '.join(folder.name for folder in args.folders)}")
         return 1
     print(f"PASS    synth {' '.join(folder.name for folder in args.folders)}")
     return 0

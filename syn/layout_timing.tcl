@@ -37,6 +37,14 @@ foreach net [[ord::get_db_block] getNets] {
 puts "ROUTING"
 puts "unrouted nets $unrouted"
 
+# CONSTRAINTS
+# Every input and output must carry a delay and every endpoint a clock, or the slacks below leave
+# paths out.
+set constrained [check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay \
+  -no_clock -loops -multiple_clock]
+puts "CONSTRAINTS"
+puts "constraint check [expr {$constrained ? {clean} : {failed}}]"
+
 # TIMING
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]

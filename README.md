@@ -98,7 +98,7 @@ coverage build and reports the tests, the coverage and the cover points.
 | `make formal` | the SymbiYosys proofs |
 | `make mutants` | the planted RTL faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each against its test |
 | `make model` | the Murphi models of the replication engine's sequence recovery (outside CI; installs rumur) |
-| `make synth` | OpenROAD-flow-scripts synthesis of V16 and V8 (or `SYNTH_VARIANTS=` `admission_v16`, `admission_v8`, `frer`, `tas`), per unit with the area script, and timing at the slow and fast corners |
+| `make synth` | OpenROAD-flow-scripts synthesis of V16, V8, the replication engine and the scheduled-traffic egress at full size (or `SYNTH_VARIANTS=` one of them, `admission_v16` or `admission_v8`), per unit with the area script, and timing at the slow and fast corners; every variant runs, and any negative setup slack fails |
 | `make synth-gates` | generic gates and flops per unit, without technology mapping |
 | `make pnr` | layout of the units one by one from `syn/config.mk` and `syn/constraints.sdc` (`PNR_VARIANTS=` also takes `frer` and `tas`, the two further blocks whole) |
 | `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, one frame delivered |
