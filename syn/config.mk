@@ -48,9 +48,23 @@ export VERILOG_TOP_PARAMS = NUM_PORTS 4 NUM_CLASSES 2
 else ifeq ($(VARIANT),frer)
 export DESIGN_NAME = mlw_frer_v16
 FILE_LIST = rtl/mlw_frer_v16.f
+else ifeq ($(VARIANT),frer_reduced)
+# Two ports keep a beat buffer in flops per port, and 32 streams keep the counter RAM on its
+# 64-word macros, which 16 streams would turn into flops.
+export DESIGN_NAME = mlw_frer
+FILE_LIST = rtl/mlw_frer_v16.f
+export VERILOG_TOP_PARAMS = NUM_PORTS 2 NUM_STREAMS 32 USER_W 19
+export MACRO_PLACE_HALO = 40 40
 else ifeq ($(VARIANT),tas)
 export DESIGN_NAME = mlw_tas
 FILE_LIST = rtl/mlw_tas.f
+else ifeq ($(VARIANT),tas_reduced)
+# Two classes keep both 1,024-word macro types of the open-time table. The list depth stays at 64,
+# because at 32 the table would move to the 64-word macros.
+export DESIGN_NAME = mlw_tas
+FILE_LIST = rtl/mlw_tas.f
+export VERILOG_TOP_PARAMS = NUM_CLASSES 2 LIST_DEPTH 64
+export MACRO_PLACE_HALO = 40 40
 else ifeq ($(VARIANT),cell_buffer)
 export DESIGN_NAME = mlw_cell_buffer
 export VERILOG_TOP_PARAMS = NUM_CELLS 4096
