@@ -366,6 +366,69 @@ buffers, and after global routing 15 more buffers closed the last six, with the 
 The cell buffer run on the earlier floorplan was stopped before its hold repair, so it gives no such
 figure yet.
 
+Layout of the replication engine and the scheduled-traffic egress
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two further blocks are laid out whole, each at a reduced size of its own parameters, with the
+same flow, SDC and pass rule as the traffic manager's units. A unit-by-unit layout would put a
+3.906 ns port delay on both ends of every path between units, where the real block has none, so we
+keep each block in one piece and shrink only what repeats. At their shipped sizes the replication
+engine has 270,282 cells, 41,709 flops and seven 64-word macros (4.654 mm2, ``make synth
+SYNTH_VARIANTS=frer``) and the scheduled-traffic egress has 104,677 cells (``make synth
+SYNTH_VARIANTS=tas``). Both are far past what routes in two hours here.
+
+=============== ============= ====================================== =================== ======
+variant         top           parameters                             die                 macros
+=============== ============= ====================================== =================== ======
+frer_reduced    ``mlw_frer``  2 ports, 32 streams, 19 user bits      1,807 x 1,807 um    7
+tas_reduced     ``mlw_tas``   2 classes, 64 list entries             1,887 x 1,887 um    2
+=============== ============= ====================================== =================== ======
+
+The sizes are chosen so that every storage keeps the form it has at full size:
+
+* The replication engine keeps 32 streams, because its counter RAM (32 words of 224 bits) then
+  stays on seven 2P_64x32 macros. At 16 streams the RAM wrapper would keep it in flops. Each port's
+  beat buffer is in flops at every port count, so two ports keep the port, parser, packer and the
+  slot rotation of the decision pipeline.
+* The scheduled-traffic egress keeps 64 list entries, because its open-time table (2 x LIST_DEPTH
+  rows) then stays on the 1,024-word macros. At 32 entries the table would move to the 64-word
+  macros. Two classes give a 34-bit row, so the table keeps one 2P_1024x32 and one 2P_1024x16
+  macro, as the 136-bit row at full size uses both types. The two lists stay in flops.
+
+Both variants pass slang and Verilator ``-Wall`` lint at these parameters. The die comes from the
+common 40% utilization, and the macro halo is 40 um, as on the queue manager.
+
+Neither layout has finished. We ran ``make pnr PNR_VARIANTS=frer_reduced FLOW_CORES=2`` and
+``make pnr PNR_VARIANTS=tas_reduced FLOW_CORES=2`` side by side on a machine loaded about three
+times over, where each step got well under one core. The first runs were stopped by the 2-hour
+limit (PNR_TIMEOUT) at the start of detailed routing, after global routing had ended without
+overflow. A second ``make pnr`` of each resumed at detailed routing. After 56 minutes both had
+finished pin access and 10% of the first routing pass with no violation, and we stopped them,
+because that pass alone would have run past the limit again. There is therefore no routed netlist,
+no DRC count and no extracted timing for either block. The table gives the last figures that the
+flow reported (after global routing, from its estimated parasitics).
+
+=============================== ================== ==================
+figure                          frer_reduced       tas_reduced
+=============================== ================== ==================
+cells after synthesis           64,803             70,770
+instances after global routing  81,109             81,788
+hold buffers at CTS             8,655              8,080
+global route overflow           0                  0
+worst setup slack               +0.19 ns           +0.19 ns
+setup and hold violations       0                  0
+elapsed to global route         113 min            101 min
+CPU time to global route        81 min             70 min
+=============================== ================== ==================
+
+Instances include tap cells. The hold buffers are most of the growth after synthesis. After clock
+tree synthesis the clock reaches the flops about 1.9 ns after the clock pin, and 7,421 (replication
+engine) and 6,806 (egress) endpoints missed hold before repair. Global routing took over an hour in
+both runs, 46 minutes of it in pin access for the replication engine, and detailed routing repeats
+pin access, which took about 35 minutes in the resumed runs. The run times were measured on 2 cores
+of a loaded machine. No run on 8 cores has been made, so we have no measured figure against the
+2-hour limit on 8 cores.
+
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
