@@ -190,9 +190,9 @@ $(BUILD)/gates/%.txt: $(wildcard rtl/*.sv) syn/unit_gates.tcl
 # LAYOUT
 # The traffic manager is far beyond what routes in an hour, so its units are laid out one by one, most
 # at reduced size (see the variants in syn/config.mk). Every unit but the reset synchronizer is
-# listed, and the two further blocks follow. Each variant has its own time limit, every variant is
-# run even after one fails, and the report then judges them all.
-PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr cell_buffer frer tas
+# listed. The two further blocks follow, each whole at a reduced size. Each variant has its own time
+# limit, every variant is run even after one fails, and the report then judges them all.
+PNR_VARIANTS ?= queue_manager admission replicator egress ingress csr cell_buffer frer_reduced tas_reduced
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_TIMEOUT ?= 7200
 

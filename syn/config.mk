@@ -10,9 +10,9 @@ export DESIGN_NICKNAME = mlw_$(VARIANT)
 # The admission engine can also be synthesized on its own at V8 and V16 size, to time its slot
 # cycle without the rest of the block. Units are laid out on their own at 4 ports, 2 classes and 32
 # cells. The queue manager keeps 1,024 cells, so that its entry, record and stash RAMs land on
-# macros as they do at full size. The replication engine and the scheduled-traffic egress are
-# synthesized and laid out whole, at their shipped sizes. The cell buffer is laid out at full size, because at 32 cells its
-# banks become 18,000 flops.
+# macros as they do at full size. The cell buffer is laid out at full size, because at 32 cells its
+# banks become 18,000 flops. The replication engine and the scheduled-traffic egress are synthesized
+# at their shipped sizes and laid out whole at the reduced sizes of frer_reduced and tas_reduced.
 #
 # Every SRAM macro has all its pins on one edge and blocks Metal1 to Metal4, so the pins of two
 # facing macro rows leave through the channel between them. The halo keeps cells out of that

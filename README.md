@@ -100,7 +100,7 @@ coverage build and reports the tests, the coverage and the cover points.
 | `make model` | the Murphi models of the replication engine's sequence recovery (outside CI; installs rumur) |
 | `make synth` | OpenROAD-flow-scripts synthesis of V16, V8, the replication engine and the scheduled-traffic egress at full size (or `SYNTH_VARIANTS=` one of them, `admission_v16` or `admission_v8`), per unit with the area script, and timing at the slow and fast corners; every variant runs, and any negative setup slack fails |
 | `make synth-gates` | generic gates and flops per unit, without technology mapping |
-| `make pnr` | layout of the units one by one from `syn/config.mk` and `syn/constraints.sdc` (`PNR_VARIANTS=` also takes `frer` and `tas`, the two further blocks whole) |
+| `make pnr` | layout from `syn/config.mk` and `syn/constraints.sdc` of the traffic manager unit by unit and of the two further blocks whole at reduced size (`frer_reduced`, `tas_reduced`), each variant under a two-hour limit; every variant runs, and an unrouted net, a router DRC violation, a port or endpoint without constraints or a negative slack at either corner fails (`PNR_VARIANTS=` for one) |
 | `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, one frame delivered |
 | `make gls-layout` | the same check with the routed netlists of the five units laid out at the small build's size |
 
