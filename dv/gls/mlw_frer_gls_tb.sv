@@ -1,8 +1,15 @@
 // Gate-level check of the replication engine: reset from X, then generate, recover and pass frames.
 `timescale 1ns / 1ps
-module mlw_frer_gls_tb;
 
-  localparam int NUM_PORTS = 16;
+// The laid-out build is mlw_frer at fewer ports, so the top and its port count can be set.
+`ifndef MLW_GLS_FRER_TOP
+`define MLW_GLS_FRER_TOP mlw_frer_v16
+`endif
+
+module mlw_frer_gls_tb #(
+    parameter int NUM_PORTS = 16
+);
+
   localparam int USER_W = 19;
   localparam int STREAM_W = 5;
   localparam int TUSER_W = USER_W + 1 + STREAM_W;
@@ -32,6 +39,12 @@ module mlw_frer_gls_tb;
   localparam logic [31:0] RECOVER_STRIP_CONTROL = 32'h0000_2003;
   localparam logic [15:0] FIRST_SEQUENCE = 16'hbeef;
   localparam logic [15:0] RECEIVED_SEQUENCE = 16'h0042;
+
+  // Ports of the four frames (0, 3, 9 and 10 at 16 ports)
+  localparam int PASS_PORT = 0;
+  localparam int GENERATE_PORT = 3 % NUM_PORTS;
+  localparam int RECOVER_PORT = 9 % NUM_PORTS;
+  localparam int DUPLICATE_PORT = 10 % NUM_PORTS;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -78,7 +91,7 @@ module mlw_frer_gls_tb;
 
   always #(PERIOD / 2) clk = !clk;
 
-  mlw_frer_v16 u_dut (
+  `MLW_GLS_FRER_TOP u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(s_axis_tvalid),
@@ -307,15 +320,15 @@ module mlw_frer_gls_tb;
     end
     out_of_reset = 1'b1;
 
-    // A frame outside any stream passes unchanged on port 0, and an ID read is served, both
+    // A frame outside any stream passes unchanged, and an ID read is served, both
     // starting in the first cycle after reset, in which every port must take a first beat.
-    fill_frame(0, 1, 33);
+    fill_frame(PASS_PORT, 1, 33);
     for (int index = 0; index < 33; index++) begin
-      output_bytes[0][index] = input_bytes[0][index];
+      output_bytes[PASS_PORT][index] = input_bytes[PASS_PORT][index];
     end
-    expect_frame(0, 33, stream_user(19'h2_a5a5, 1'b0, GENERATE_STREAM));
+    expect_frame(PASS_PORT, 33, stream_user(19'h2_a5a5, 1'b0, GENERATE_STREAM));
     fork
-      send_frame(0, 33, stream_user(19'h2_a5a5, 1'b0, GENERATE_STREAM));
+      send_frame(PASS_PORT, 33, stream_user(19'h2_a5a5, 1'b0, GENERATE_STREAM));
       apb_check_read(ID_ADDRESS, ID_VALUE, 1'b0, "ID");
       begin
         @(negedge clk);
@@ -328,58 +341,58 @@ module mlw_frer_gls_tb;
     wait_for_frames();
     apb_check_read(BUILD_ADDRESS, BUILD_VALUE, 1'b0, "BUILD");
 
-    // Sequence generation on port 3, with port 3 ready every other cycle
+    // Sequence generation, with the output ready every other cycle
     apb_check_write(stream_address(STREAM_CONTROL_OFFSET, GENERATE_STREAM), GENERATE_CONTROL,
                     "STREAM_CONTROL");
     apb_check_write(stream_address(GEN_SEQ_OFFSET, GENERATE_STREAM), 32'(FIRST_SEQUENCE),
                     "GEN_SEQ");
-    fill_frame(3, 2, 64);
+    fill_frame(GENERATE_PORT, 2, 64);
     for (int index = 0; index < 12; index++) begin
-      output_bytes[3][index] = input_bytes[3][index];
+      output_bytes[GENERATE_PORT][index] = input_bytes[GENERATE_PORT][index];
     end
-    output_bytes[3][12] = 8'hf1;
-    output_bytes[3][13] = 8'hc1;
-    output_bytes[3][14] = 8'h00;
-    output_bytes[3][15] = 8'h00;
-    output_bytes[3][16] = FIRST_SEQUENCE[15:8];
-    output_bytes[3][17] = FIRST_SEQUENCE[7:0];
+    output_bytes[GENERATE_PORT][12] = 8'hf1;
+    output_bytes[GENERATE_PORT][13] = 8'hc1;
+    output_bytes[GENERATE_PORT][14] = 8'h00;
+    output_bytes[GENERATE_PORT][15] = 8'h00;
+    output_bytes[GENERATE_PORT][16] = FIRST_SEQUENCE[15:8];
+    output_bytes[GENERATE_PORT][17] = FIRST_SEQUENCE[7:0];
     for (int index = 12; index < 64; index++) begin
-      output_bytes[3][index+6] = input_bytes[3][index];
+      output_bytes[GENERATE_PORT][index+6] = input_bytes[GENERATE_PORT][index];
     end
-    expect_frame(3, 70, stream_user(19'h1_1234, 1'b1, GENERATE_STREAM));
+    expect_frame(GENERATE_PORT, 70, stream_user(19'h1_1234, 1'b1, GENERATE_STREAM));
     backpressure = 1'b1;
-    send_frame(3, 64, stream_user(19'h1_1234, 1'b1, GENERATE_STREAM));
+    send_frame(GENERATE_PORT, 64, stream_user(19'h1_1234, 1'b1, GENERATE_STREAM));
     wait_for_frames();
     backpressure = 1'b0;
 
-    // Recovery with R-TAG removal: a frame with a VLAN tag passes on port 9 and is stripped, and
-    // its copy on port 10 is discarded as a duplicate.
+    // Recovery with R-TAG removal: a frame with a VLAN tag passes and is stripped, and its copy
+    // on another port is discarded as a duplicate.
     apb_check_write(stream_address(STREAM_CONTROL_OFFSET, RECOVER_STREAM), RECOVER_STRIP_CONTROL,
                     "STREAM_CONTROL");
-    fill_frame(9, 3, 90);
-    input_bytes[9][12] = 8'h81;
-    input_bytes[9][13] = 8'h00;
-    input_bytes[9][14] = 8'h00;
-    input_bytes[9][15] = 8'h05;
-    input_bytes[9][16] = 8'hf1;
-    input_bytes[9][17] = 8'hc1;
-    input_bytes[9][18] = 8'h00;
-    input_bytes[9][19] = 8'h00;
-    input_bytes[9][20] = RECEIVED_SEQUENCE[15:8];
-    input_bytes[9][21] = RECEIVED_SEQUENCE[7:0];
+    fill_frame(RECOVER_PORT, 3, 90);
+    input_bytes[RECOVER_PORT][12] = 8'h81;
+    input_bytes[RECOVER_PORT][13] = 8'h00;
+    input_bytes[RECOVER_PORT][14] = 8'h00;
+    input_bytes[RECOVER_PORT][15] = 8'h05;
+    input_bytes[RECOVER_PORT][16] = 8'hf1;
+    input_bytes[RECOVER_PORT][17] = 8'hc1;
+    input_bytes[RECOVER_PORT][18] = 8'h00;
+    input_bytes[RECOVER_PORT][19] = 8'h00;
+    input_bytes[RECOVER_PORT][20] = RECEIVED_SEQUENCE[15:8];
+    input_bytes[RECOVER_PORT][21] = RECEIVED_SEQUENCE[7:0];
     for (int index = 0; index < 90; index++) begin
-      input_bytes[10][index] = input_bytes[9][index];
+      input_bytes[DUPLICATE_PORT][index] = input_bytes[RECOVER_PORT][index];
     end
     for (int index = 0; index < 16; index++) begin
-      output_bytes[9][index] = input_bytes[9][index];
+      output_bytes[RECOVER_PORT][index] = input_bytes[RECOVER_PORT][index];
     end
     for (int index = 16; index < 84; index++) begin
-      output_bytes[9][index] = input_bytes[9][index+6];
+      output_bytes[RECOVER_PORT][index] = input_bytes[RECOVER_PORT][index+6];
     end
-    expect_frame(9, 84, stream_user(19'h7_0f0f, 1'b1, RECOVER_STREAM));
-    send_frame(9, 90, stream_user(19'h7_0f0f, 1'b1, RECOVER_STREAM));
+    expect_frame(RECOVER_PORT, 84, stream_user(19'h7_0f0f, 1'b1, RECOVER_STREAM));
+    send_frame(RECOVER_PORT, 90, stream_user(19'h7_0f0f, 1'b1, RECOVER_STREAM));
     wait_for_frames();
-    send_frame(10, 90, stream_user(19'h7_0f0f, 1'b1, RECOVER_STREAM));
+    send_frame(DUPLICATE_PORT, 90, stream_user(19'h7_0f0f, 1'b1, RECOVER_STREAM));
 
     // State and counters
     repeat (100) next_cycle();
@@ -423,7 +436,7 @@ module mlw_frer_gls_tb;
 
   // BACKPRESSURE
   always @(posedge clk) begin
-    #1 m_axis_tready[3] = backpressure ? !m_axis_tready[3] : 1'b1;
+    #1 m_axis_tready[GENERATE_PORT] = backpressure ? !m_axis_tready[GENERATE_PORT] : 1'b1;
   end
 
   // OUTPUT CHECK

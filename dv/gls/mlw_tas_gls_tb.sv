@@ -1,8 +1,9 @@
 // Gate-level check of the scheduled-traffic egress: reset from X, then frames on both MACs.
 `timescale 1ns / 1ps
-module mlw_tas_gls_tb;
+module mlw_tas_gls_tb #(
+    parameter int NUM_CLASSES = 8
+);
 
-  localparam int NUM_CLASSES = 8;
   localparam int LIST_DEPTH = 64;
   localparam int LENGTH_W = 12;
   localparam int NUM_MACS = 2;
@@ -24,6 +25,12 @@ module mlw_tas_gls_tb;
   localparam logic [15:0] UNMAPPED_ADDRESS = 16'h3000;
   localparam logic [31:0] ID_VALUE = 32'h4d4c_5401;
   localparam logic [31:0] BUILD_VALUE = {16'd0, 8'(LIST_DEPTH), 8'(NUM_CLASSES)};
+
+  // Classes of the three frames (5, 2 and 6 at 8 classes, 1, 0 and 1 at 2)
+  localparam int EXPRESS_CLASS = (NUM_CLASSES > 5) ? 5 : NUM_CLASSES - 1;
+  localparam int PREEMPTABLE_CLASS = (NUM_CLASSES > 2) ? 2 : 0;
+  localparam int MISMATCH_CLASS = (NUM_CLASSES > 6) ? 6 : NUM_CLASSES - 1;
+  localparam logic [31:0] PREEMPTION_VALUE = 32'(1) << PREEMPTABLE_CLASS;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -62,6 +69,8 @@ module mlw_tas_gls_tb;
   logic expected_last[NUM_MACS][MAX_BEATS];
   int expected_count[NUM_MACS];
   int received_count[NUM_MACS];
+  int sent_frames[NUM_CLASSES];
+  int mismatched_frames[NUM_CLASSES];
   logic [NUM_MACS-1:0] stalled = '0;
   logic [63:0] stalled_data[NUM_MACS];
 
@@ -178,6 +187,7 @@ module mlw_tas_gls_tb;
     end
     s_axis_tvalid[class_index] = 1'b0;
     s_axis_tlast[class_index]  = 1'b0;
+    sent_frames[class_index]++;
   endtask
 
   task automatic apb_access(logic write, logic [15:0] address, logic [31:0] write_data,
@@ -276,6 +286,10 @@ module mlw_tas_gls_tb;
       expected_count[mac] = 0;
       received_count[mac] = 0;
     end
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      sent_frames[class_index] = 0;
+      mismatched_frames[class_index] = 0;
+    end
 
     // Every flop starts at X, which the outputs must show before the first reset.
     repeat (2) next_cycle();
@@ -298,13 +312,13 @@ module mlw_tas_gls_tb;
     end
     out_of_reset = 1'b1;
 
-    // Frame 1 (100 bytes of class 5) is offered and an ID read starts in the first cycle after
+    // Frame 1 (100 bytes) is offered and an ID read starts in the first cycle after
     // reset. With no oper list every gate is open, so the frame starts at once and its first beat
     // is offered on the express MAC in the next cycle. That MAC is ready every other cycle.
     expect_frame(EXPRESS, 1, 100);
     backpressure = 1'b1;
     fork
-      send_frame(5, 1, 100, 100);
+      send_frame(EXPRESS_CLASS, 1, 100, 100);
       apb_check_read(ID_ADDRESS, ID_VALUE, 1'b0, "ID");
       begin
         next_cycle();
@@ -320,28 +334,33 @@ module mlw_tas_gls_tb;
     backpressure = 1'b0;
     apb_check_read(BUILD_ADDRESS, BUILD_VALUE, 1'b0, "BUILD");
 
-    // Frame 2 (61 bytes of class 2) leaves on the preemptable MAC once class 2 is preemptable.
-    apb_check_write(FRAME_PREEMPTION_ADDRESS, 32'h0000_0004, "FRAME_PREEMPTION");
+    // Frame 2 (61 bytes) leaves on the preemptable MAC once its class is preemptable.
+    apb_check_write(FRAME_PREEMPTION_ADDRESS, PREEMPTION_VALUE, "FRAME_PREEMPTION");
     expect_frame(PREEMPTABLE, 2, 61);
-    send_frame(2, 2, 61, 61);
+    send_frame(PREEMPTABLE_CLASS, 2, 61, 61);
     wait_for_frames();
 
-    // Frame 3 (48 bytes of class 6, with a tuser length of 40) is sent as its beats say and
+    // Frame 3 (48 bytes of an express class, with a tuser length of 40) is sent as its beats say and
     // counted as a length mismatch.
     expect_frame(EXPRESS, 3, 48);
-    send_frame(6, 3, 48, 40);
+    send_frame(MISMATCH_CLASS, 3, 48, 40);
+    mismatched_frames[MISMATCH_CLASS]++;
     wait_for_frames();
 
     // Counters and status
     repeat (20) next_cycle();
-    apb_check_read(TX_FRAMES_ADDRESS + 16'h0050, 32'd1, 1'b0, "TX_FRAMES[5]");
-    apb_check_read(TX_FRAMES_ADDRESS + 16'h0020, 32'd1, 1'b0, "TX_FRAMES[2]");
-    apb_check_read(TX_FRAMES_ADDRESS + 16'h0060, 32'd1, 1'b0, "TX_FRAMES[6]");
-    apb_check_read(TX_FRAMES_ADDRESS, 32'd0, 1'b0, "TX_FRAMES[0]");
-    apb_check_read(LENGTH_MISMATCH_ADDRESS + 16'h0060, 32'd1, 1'b0, "LENGTH_MISMATCH[6]");
-    apb_check_read(LENGTH_MISMATCH_ADDRESS + 16'h0050, 32'd0, 1'b0, "LENGTH_MISMATCH[5]");
-    apb_check_read(GUARD_BAND_WAITS_ADDRESS + 16'h0050, 32'd0, 1'b0, "GUARD_BAND_WAITS[5]");
-    apb_check_read(FRAME_PREEMPTION_ADDRESS, 32'h0000_0004, 1'b0, "FRAME_PREEMPTION");
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      logic [15:0] offset;
+      string suffix;
+      offset = 16'(class_index * 16);
+      suffix = $sformatf("[%0d]", class_index);
+      apb_check_read(TX_FRAMES_ADDRESS + offset, 32'(sent_frames[class_index]), 1'b0, {
+                     "TX_FRAMES", suffix});
+      apb_check_read(GUARD_BAND_WAITS_ADDRESS + offset, 32'd0, 1'b0, {"GUARD_BAND_WAITS", suffix});
+      apb_check_read(LENGTH_MISMATCH_ADDRESS + offset, 32'(mismatched_frames[class_index]), 1'b0, {
+                     "LENGTH_MISMATCH", suffix});
+    end
+    apb_check_read(FRAME_PREEMPTION_ADDRESS, PREEMPTION_VALUE, 1'b0, "FRAME_PREEMPTION");
     apb_check_read(STATUS_ADDRESS, 32'd0, 1'b0, "STATUS");
     apb_check_read(UNMAPPED_ADDRESS, '0, 1'b1, "an unmapped address");
     apb_access(1'b1, ID_ADDRESS, 32'h0, read_data, error);
