@@ -23,6 +23,18 @@ module mlw_tas_gls_tb #(
   localparam logic [15:0] GUARD_BAND_WAITS_ADDRESS = 16'h1004;
   localparam logic [15:0] LENGTH_MISMATCH_ADDRESS = 16'h1008;
   localparam logic [15:0] UNMAPPED_ADDRESS = 16'h3000;
+  localparam logic [15:0] CONTROL_ADDRESS = 16'h0008;
+  localparam logic [15:0] CONFIG_CHANGE_ADDRESS = 16'h0018;
+  localparam logic [15:0] ADMIN_BASE_TIME_ADDRESS = 16'h0020;
+  localparam logic [15:0] ADMIN_CYCLE_TIME_ADDRESS = 16'h0028;
+  localparam logic [15:0] ADMIN_LIST_LENGTH_ADDRESS = 16'h002c;
+  localparam logic [15:0] OPER_CYCLE_TIME_ADDRESS = 16'h0038;
+  localparam logic [15:0] OPER_LIST_LENGTH_ADDRESS = 16'h003c;
+  localparam logic [15:0] CONFIG_CHANGE_TIME_ADDRESS = 16'h0040;
+  localparam logic [15:0] ADMIN_GATES_ADDRESS = 16'h0400;
+  localparam logic [15:0] ADMIN_INTERVAL_ADDRESS = 16'h0404;
+  localparam logic [15:0] OPER_GATES_ADDRESS = 16'h0800;
+  localparam logic [15:0] OPER_INTERVAL_ADDRESS = 16'h0804;
   localparam logic [31:0] ID_VALUE = 32'h4d4c_5401;
   localparam logic [31:0] BUILD_VALUE = {16'd0, 8'(LIST_DEPTH), 8'(NUM_CLASSES)};
 
@@ -31,6 +43,17 @@ module mlw_tas_gls_tb #(
   localparam int PREEMPTABLE_CLASS = (NUM_CLASSES > 2) ? 2 : 0;
   localparam int MISMATCH_CLASS = (NUM_CLASSES > 6) ? 6 : NUM_CLASSES - 1;
   localparam logic [31:0] PREEMPTION_VALUE = 32'(1) << PREEMPTABLE_CLASS;
+
+  // Gate control list: the express class open for 6,000 ns of every 10,000, the others closed
+  localparam longint CYCLE_TIME = 10_000;
+  localparam longint OPEN_INTERVAL = 6_000;
+  localparam longint CLOSED_INTERVAL = 4_000;
+  localparam logic [31:0] OPEN_GATES = 32'(1) << EXPRESS_CLASS;
+  localparam int SCHEDULED_BYTES = 100;
+  localparam longint SCHEDULED_WIRE_TIME = (SCHEDULED_BYTES + 24) * 8;
+
+  // A start is judged on time_ns three cycles back and shows a cycle later, 62 or 63 ns in all.
+  localparam longint WINDOW_LAG = 63;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -71,6 +94,9 @@ module mlw_tas_gls_tb #(
   int received_count[NUM_MACS];
   int sent_frames[NUM_CLASSES];
   int mismatched_frames[NUM_CLASSES];
+  logic [63:0] access_time;  // time_ns in the cycle that completed the last APB access
+  int watched_beat = -1;  // express beat whose time_ns is kept
+  logic [63:0] watched_time;
   logic [NUM_MACS-1:0] stalled = '0;
   logic [63:0] stalled_data[NUM_MACS];
 
@@ -211,6 +237,7 @@ module mlw_tas_gls_tb #(
         errors++;
       end
       read_data = prdata;
+      access_time = time_ns;
       error = pslverr;
       cycles++;
       next_cycle();
@@ -264,10 +291,27 @@ module mlw_tas_gls_tb #(
     end
   endtask
 
+  task automatic wait_for_switch();
+    logic [31:0] read_data;
+    logic error;
+    int polls;
+    polls = 0;
+    read_data = 32'd1;
+    while (read_data !== 32'd0) begin
+      apb_access(1'b0, CONFIG_CHANGE_ADDRESS, '0, read_data, error);
+      if (++polls > 1000) begin
+        $display("FAIL gate-level check, CONFIG_CHANGE still reads %h", read_data);
+        $finish;
+      end
+    end
+  endtask
+
   // STIMULUS
   initial begin
     logic [31:0] read_data;
     logic error;
+    logic [63:0] change_time;
+    longint window_offset;
 
     rst_n = 1'b1;
     time_ns = START_TIME;
@@ -362,6 +406,59 @@ module mlw_tas_gls_tb #(
     end
     apb_check_read(FRAME_PREEMPTION_ADDRESS, PREEMPTION_VALUE, 1'b0, "FRAME_PREEMPTION");
     apb_check_read(STATUS_ADDRESS, 32'd0, 1'b0, "STATUS");
+
+    // A two-entry list from base time 0 takes over at the next cycle start after the
+    // CONFIG_CHANGE write.
+    apb_check_write(ADMIN_GATES_ADDRESS, OPEN_GATES, "ADMIN_GATES[0]");
+    apb_check_write(ADMIN_INTERVAL_ADDRESS, 32'(OPEN_INTERVAL), "ADMIN_INTERVAL[0]");
+    apb_check_write(ADMIN_GATES_ADDRESS + 16'h0008, 32'd0, "ADMIN_GATES[1]");
+    apb_check_write(ADMIN_INTERVAL_ADDRESS + 16'h0008, 32'(CLOSED_INTERVAL), "ADMIN_INTERVAL[1]");
+    apb_check_write(ADMIN_BASE_TIME_ADDRESS, 32'd0, "ADMIN_BASE_TIME");
+    apb_check_write(ADMIN_BASE_TIME_ADDRESS + 16'h0004, 32'd0, "ADMIN_BASE_TIME");
+    apb_check_write(ADMIN_CYCLE_TIME_ADDRESS, 32'(CYCLE_TIME), "ADMIN_CYCLE_TIME");
+    apb_check_write(ADMIN_LIST_LENGTH_ADDRESS, 32'd2, "ADMIN_LIST_LENGTH");
+    apb_check_write(CONTROL_ADDRESS, 32'd1, "CONTROL");
+    apb_check_write(CONFIG_CHANGE_ADDRESS, 32'd1, "CONFIG_CHANGE");
+    change_time = access_time + CYCLE_TIME - (access_time % CYCLE_TIME);
+    if (access_time % CYCLE_TIME == 0) change_time = access_time;
+    wait_for_switch();
+    apb_check_read(STATUS_ADDRESS, 32'd1, 1'b0, "STATUS bit 0");
+    apb_check_read(CONFIG_CHANGE_TIME_ADDRESS, change_time[31:0], 1'b0, "CONFIG_CHANGE_TIME");
+    apb_check_read(CONFIG_CHANGE_TIME_ADDRESS + 16'h0004, change_time[63:32], 1'b0,
+                   "CONFIG_CHANGE_TIME");
+    apb_check_read(OPER_CYCLE_TIME_ADDRESS, 32'(CYCLE_TIME), 1'b0, "OPER_CYCLE_TIME");
+    apb_check_read(OPER_LIST_LENGTH_ADDRESS, 32'd2, 1'b0, "OPER_LIST_LENGTH");
+    apb_check_read(OPER_GATES_ADDRESS, OPEN_GATES, 1'b0, "OPER_GATES[0]");
+    apb_check_read(OPER_INTERVAL_ADDRESS + 16'h0008, 32'(CLOSED_INTERVAL), 1'b0,
+                   "OPER_INTERVAL[1]");
+
+    // Frame 4 waits for an open window with room for its wire time. Frame 5, of a class that the
+    // list never opens, waits until gate enable is cleared, which drops the oper list.
+    watched_beat = expected_count[EXPRESS];
+    expect_frame(EXPRESS, 4, SCHEDULED_BYTES);
+    expect_frame(PREEMPTABLE, 5, 64);
+    fork
+      send_frame(EXPRESS_CLASS, 4, SCHEDULED_BYTES, SCHEDULED_BYTES);
+      send_frame(PREEMPTABLE_CLASS, 5, 64, 64);
+      begin
+        repeat (2 * CYCLE_TIME / 15) next_cycle();
+        if (received_count[PREEMPTABLE] != expected_count[PREEMPTABLE] - 8) begin
+          $display("ERROR a frame of a class that the list keeps closed was sent");
+          errors++;
+        end
+        apb_check_write(CONTROL_ADDRESS, 32'd0, "CONTROL");
+      end
+    join
+    wait_for_frames();
+    window_offset = (watched_time - change_time) % CYCLE_TIME;
+    if (window_offset < WINDOW_LAG || window_offset > OPEN_INTERVAL - SCHEDULED_WIRE_TIME + WINDOW_LAG)
+    begin
+      $display("ERROR frame 4 started %0d ns into the list cycle, outside its window",
+               window_offset);
+      errors++;
+    end
+    apb_check_read(STATUS_ADDRESS, 32'd0, 1'b0, "STATUS");
+
     apb_check_read(UNMAPPED_ADDRESS, '0, 1'b1, "an unmapped address");
     apb_access(1'b1, ID_ADDRESS, 32'h0, read_data, error);
     if (error !== 1'b1) begin
@@ -430,6 +527,7 @@ module mlw_tas_gls_tb #(
     int index;
     logic [63:0] mask;
     index = received_count[mac];
+    if (mac == EXPRESS && index == watched_beat) watched_time = time_ns;
     if (index >= expected_count[mac]) begin
       $display("ERROR %0t: MAC %0d took a beat that no frame owes it", $time, mac);
       errors++;
