@@ -369,16 +369,62 @@ figure yet.
 Gate-level check
 ~~~~~~~~~~~~~~~~
 
-``make gls`` runs the synthesized small build in Icarus with the standard cell models, every flop
-starting at X. It checks that every tready, tvalid, tlast, pready and pslverr is known after reset
-and sends one frame from port 0 to port 1. ``make gls-layout`` runs the same test on the laid-out
-build: the small build with the routed netlists of the admission engine, registers, egress,
-ingress and replicator in place of their synthesized modules. These five are laid out at the small
-build's size. The queue manager and the cell buffer are laid out at larger sizes, so they enter as
-synthesized for the small build. ``make gls-layout`` fails when a routed netlist is missing, so it
-runs after ``make pnr``.
+``make gls`` runs the flow's synthesis of the small build in Icarus with the standard cell models of
+the PDK. Every flop starts at X, and the test first checks that the outputs show it. Its
+testbench (``mlw_tm_gls_tb``) then checks the following:
 
-``make gls`` passes on the RTL before the slot register stage. The small build synthesizes in 19 minutes and the Icarus run
-takes about 7 minutes on a loaded machine. ``make gls-layout`` has not run, because none of the five
-units had a routed netlist. The replicator, whose earlier layout left no
-netlist, was being laid out again for it.
+* s_axis_tready, m_axis_tvalid and PREADY are low while ``rst_n`` is low and up to the third rising
+  edge after it rises, and every tready, tvalid, tlast, PREADY and PSLVERR is known in every cycle
+  from the first reset on.
+* In the first cycle after reset every port takes a beat, and an ID read set up in that cycle is
+  served with one wait state.
+* A 64-byte class-0 frame from port 0 to port 1, and then a 150-byte protected-class frame from
+  port 2 to ports 1 and 3, arrive beat by beat with their tkeep and tlast. Port 3 is ready every
+  other cycle and must hold its beat while it waits. No other port sends.
+* RX_FRAMES, TX_FRAMES, FREE_CELLS (32) and FREE_ENTRIES (32) read as the two frames leave them,
+  and an unmapped read and a write to ID answer PSLVERR.
+
+``make gls-layout`` runs the same test on the laid-out build, the small build with the routed
+netlists of the admission engine, registers, egress, ingress and replicator in place of their
+synthesized modules. These five are laid out at the small build's size. The queue manager and the
+cell buffer are laid out at larger sizes, so they enter as synthesized. ``make gls-layout`` fails
+when a routed netlist is missing, so it runs after ``make pnr``.
+
+The replication engine and the scheduled-traffic egress have their own tests, ``make gls-frer``
+and ``make gls-tas``, on their synthesized shipped builds, and ``make gls-frer-layout`` and
+``make gls-tas-layout`` on their routed netlists at the reduced sizes of their layout variants
+(2 ports and 2 classes). The SRAM macros of these blocks run on X-pessimistic models in
+``dv/gls/mlw_gls_sram_models.sv``. An unknown enable, address or mask makes the words it may touch
+unknown, a read of a word that the other port writes in the same cycle returns X, and a DLY input
+that is not 1 or a BIST enable that is not 0 fails the run. Both tests check reset as above, with
+``preempt_hold`` among the controls of the scheduled-traffic egress.
+
+* ``mlw_frer_gls_tb`` passes a frame outside any stream in the first cycle after reset, inserts an
+  R-TAG under generate with the output ready every other cycle, passes a VLAN-tagged frame under
+  recover and strip with its R-TAG removed and discards its duplicate from another port. m_axis_tuser
+  must match on every beat. It then reads GENERATED, GEN_SEQ, RECOVERY, PASSED, DISCARDED, TAGLESS
+  and STREAM_CONTROL.
+* ``mlw_tas_gls_tb`` starts a frame in the first cycle after reset on the express MAC under
+  backpressure, one on the preemptable MAC after a FRAME_PREEMPTION write and one with a wrong
+  tuser length, and reads TX_FRAMES, GUARD_BAND_WAITS and LENGTH_MISMATCH of every class. It then
+  runs a two-entry list from base time 0 in which the express class is open for 6,000 ns of every
+  10,000. CONFIG_CHANGE_TIME must be the next cycle start after the CONFIG_CHANGE write, a frame
+  of the open class must start inside its window with room for its wire time, and a frame of a
+  closed class must wait until gate enable is cleared.
+
+We ran these checks on the RTL of this build, synthesized by the flow with the area script.
+
+========================= ================= ============ =================================================
+check                     netlist           Icarus run   result
+========================= ================= ============ =================================================
+``make gls``              257,119 cells     34 s         pass
+``make gls-tas``          104,677 cells,    34 s         pass
+                          5 SRAM macros
+``make gls-frer``         270,282 cells,    65 s         fails: m_axis_tlast is X on every port while
+                          7 SRAM macros                  m_axis_tvalid is low, from reset until the
+                                                         port's first frame. Every frame and register
+                                                         read is as expected.
+``make gls-layout``       not run           none         no routed netlist of the five units
+``make gls-frer-layout``  not run           none         no routed netlist
+``make gls-tas-layout``   not run           none         no routed netlist
+========================= ================= ============ =================================================
