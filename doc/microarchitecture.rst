@@ -428,3 +428,9 @@ check                     netlist           Icarus run   result
 ``make gls-frer-layout``  not run           none         no routed netlist
 ``make gls-tas-layout``   not run           none         no routed netlist
 ========================= ================= ============ =================================================
+
+No routed netlist of the five units or of the two reduced blocks had been written when we ran
+these, so the layout checks have not run. We ran the tests at the reduced sizes on the synthesized
+netlists of the layout variants instead. mlw_tas at 2 classes (70,770 cells, 2 SRAM macros)
+passes, and mlw_frer at 2 ports (64,803 cells, 7 SRAM macros) fails on m_axis_tlast as at 16 ports
+and passes every other check.
