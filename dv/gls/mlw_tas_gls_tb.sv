@@ -1,4 +1,4 @@
-// Gate-level check of the scheduled-traffic egress: reset from X, then frames on both MACs.
+// Gate-level check of the scheduled-traffic egress: reset from X, frames on both MACs, a gate list.
 `timescale 1ns / 1ps
 module mlw_tas_gls_tb #(
     parameter int NUM_CLASSES = 8
