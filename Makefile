@@ -156,7 +156,7 @@ FLOW_CORES ?= $(JOBS)
 SYNTH_TIMEOUT ?= 10800
 FLOW_MAKE = nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SOURCE_ROOT)/syn/config.mk
 
-.PHONY: flow-home synth-gates pnr gls gls-layout
+.PHONY: flow-home synth-gates pnr gls gls-layout gls-frer gls-tas gls-frer-layout gls-tas-layout
 
 flow-home:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL    $@ (FLOW_HOME does not name OpenROAD-flow-scripts)"; exit 1; }
@@ -228,11 +228,13 @@ $(GLS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
 	@timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(GLS_FOLDER) VARIANT=small NUM_CORES=$(FLOW_CORES) synth \
 	  > $(GLS_FOLDER)/flow.log 2>&1 || { echo "FAIL    synth small (see $(GLS_FOLDER)/flow.log)"; tail -n 25 $(GLS_FOLDER)/flow.log; exit 1; }
 
-# Icarus run of one netlist from X, with the standard cell models
+# Icarus run of netlists $(1) from X under testbench $(2) of dv/gls, with the standard cell models and
+# the iverilog options $(3)
 define gls_run
 @test -f $(STDCELL_VERILOG)/sg13g2_stdcell.v || { echo "FAIL    $@ (no standard cell models under $(STDCELL_VERILOG))"; exit 1; }
-$(call check,iverilog -g2012 -gno-specify -o $(BUILD)/gls/$@.vvp -s mlw_tm_gls_tb \
-  $(wildcard $(STDCELL_VERILOG)/*.v) $(1) dv/gls/mlw_tm_gls_tb.sv,$(BUILD)/gls/$@-compile.log)
+@iverilog -g2012 -gno-specify $(3) -o $(BUILD)/gls/$@.vvp -s $(2) $(wildcard $(STDCELL_VERILOG)/*.v) $(1) \
+  dv/gls/$(2).sv > $(BUILD)/gls/$@-compile.log 2>&1 \
+  || { echo "FAIL    $@ (does not compile, see $(BUILD)/gls/$@-compile.log)"; tail -n 25 $(BUILD)/gls/$@-compile.log; exit 1; }
 @timeout 3600 vvp -n $(BUILD)/gls/$@.vvp > $(BUILD)/gls/$@.log 2>&1; \
 if grep -q '^PASS gate-level' $(BUILD)/gls/$@.log; then \
   echo "PASS    $@"; \
@@ -244,7 +246,7 @@ endef
 # The synthesized small build alone
 gls: $(GLS_NETLIST)
 	@mkdir -p $(BUILD)/gls
-	$(call gls_run,$(GLS_NETLIST))
+	$(call gls_run,$(GLS_NETLIST),mlw_tm_gls_tb)
 
 # The small build with the routed netlists of the units laid out at its size
 gls-layout: $(GLS_NETLIST)
@@ -254,7 +256,50 @@ gls-layout: $(GLS_NETLIST)
 	done
 	$(call check,GLS_LIBERTY=$(STDCELL_LIBERTY) GLS_NETLIST=$(GLS_NETLIST) GLS_LAYOUTS="$(GLS_LAYOUTS)" \
 	  GLS_OUTPUT=$(BUILD)/gls/mlw_tm_layout.v yosys -c dv/gls/mlw_tm_gls_netlist.tcl,$(BUILD)/gls/netlist.log)
-	$(call gls_run,$(BUILD)/gls/mlw_tm_layout.v)
+	$(call gls_run,$(BUILD)/gls/mlw_tm_layout.v,mlw_tm_gls_tb)
+
+# The replication engine and the scheduled-traffic egress, synthesized whole at their shipped sizes,
+# or routed at the sizes of their layout variants. Their SRAM macros run on X-pessimistic models.
+GLS_SRAM_MODELS := dv/gls/mlw_gls_sram_models.sv
+GLS_FRER_NETLIST = $(BUILD)/syn/frer/results/ihp-sg13g2/mlw_frer/base/1_2_yosys.v
+GLS_TAS_NETLIST = $(BUILD)/syn/tas/results/ihp-sg13g2/mlw_tas/base/1_2_yosys.v
+GLS_FRER_LAYOUT_VARIANT ?= frer_reduced
+GLS_TAS_LAYOUT_VARIANT ?= tas_reduced
+GLS_FRER_LAYOUT_OPTIONS ?= -DMLW_GLS_FRER_TOP=mlw_frer -Pmlw_frer_gls_tb.NUM_PORTS=2
+GLS_TAS_LAYOUT_OPTIONS ?= -Pmlw_tas_gls_tb.NUM_CLASSES=2
+GLS_FRER_LAYOUT = $(PNR_BUILD)/$(GLS_FRER_LAYOUT_VARIANT)/results/ihp-sg13g2/mlw_$(GLS_FRER_LAYOUT_VARIANT)/base/6_final.v
+GLS_TAS_LAYOUT = $(PNR_BUILD)/$(GLS_TAS_LAYOUT_VARIANT)/results/ihp-sg13g2/mlw_$(GLS_TAS_LAYOUT_VARIANT)/base/6_final.v
+
+# Flow synthesis of variant $(1) alone
+define gls_synth
+@mkdir -p $(BUILD)/syn/$(1)
+@timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(BUILD)/syn/$(1) VARIANT=$(1) NUM_CORES=$(FLOW_CORES) synth \
+  > $(BUILD)/syn/$(1)/flow.log 2>&1 || { echo "FAIL    synth $(1) (see $(BUILD)/syn/$(1)/flow.log)"; tail -n 25 $(BUILD)/syn/$(1)/flow.log; exit 1; }
+endef
+
+$(GLS_FRER_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
+	$(call gls_synth,frer)
+
+$(GLS_TAS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
+	$(call gls_synth,tas)
+
+gls-frer: $(GLS_FRER_NETLIST)
+	@mkdir -p $(BUILD)/gls
+	$(call gls_run,$(GLS_FRER_NETLIST) $(GLS_SRAM_MODELS),mlw_frer_gls_tb)
+
+gls-tas: $(GLS_TAS_NETLIST)
+	@mkdir -p $(BUILD)/gls
+	$(call gls_run,$(GLS_TAS_NETLIST) $(GLS_SRAM_MODELS),mlw_tas_gls_tb)
+
+gls-frer-layout:
+	@mkdir -p $(BUILD)/gls
+	@test -f $(GLS_FRER_LAYOUT) || { echo "FAIL    $@ (no routed netlist $(GLS_FRER_LAYOUT), run make pnr first)"; exit 1; }
+	$(call gls_run,$(GLS_FRER_LAYOUT) $(GLS_SRAM_MODELS),mlw_frer_gls_tb,$(GLS_FRER_LAYOUT_OPTIONS))
+
+gls-tas-layout:
+	@mkdir -p $(BUILD)/gls
+	@test -f $(GLS_TAS_LAYOUT) || { echo "FAIL    $@ (no routed netlist $(GLS_TAS_LAYOUT), run make pnr first)"; exit 1; }
+	$(call gls_run,$(GLS_TAS_LAYOUT) $(GLS_SRAM_MODELS),mlw_tas_gls_tb,$(GLS_TAS_LAYOUT_OPTIONS))
 
 clean:
 	rm -rf $(BUILD)

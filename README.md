@@ -103,6 +103,8 @@ coverage build and reports the tests, the coverage and the cover points.
 | `make pnr` | layout from `syn/config.mk` and `syn/constraints.sdc` of the traffic manager unit by unit and of the two further blocks whole at reduced size (`frer_reduced`, `tas_reduced`), each variant under a two-hour limit; every variant runs, and an unrouted net, a router DRC violation, a port or endpoint without constraints or a negative slack at either corner fails (`PNR_VARIANTS=` for one) |
 | `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, one frame delivered |
 | `make gls-layout` | the same check with the routed netlists of the five units laid out at the small build's size |
+| `make gls-frer`, `make gls-tas` | the synthesized replication engine and scheduled-traffic egress at shipped size in Icarus from X, with the test of the Gate-level check in the microarchitecture notes |
+| `make gls-frer-layout`, `make gls-tas-layout` | the same tests on the routed netlists of `frer_reduced` and `tas_reduced` (after `make pnr`) |
 
 RTL file lists are `rtl/mlw_tm_v16.f`, `rtl/mlw_tm_v8.f`, `rtl/mlw_tm_small.f`,
 `rtl/mlw_frer_v16.f` and `rtl/mlw_tas.f`. Define
