@@ -336,17 +336,19 @@ replicator      9,748   0.147  51%   0    0     8.093      10.160     0.286     
 =============== ======= ====== ===== ==== ===== ========== ========== ========= =========
 
 Cells count every standard cell but fill, decap and tap cells, and open counts signal nets without
-a wire. The other six units have no layout figure. Their runs were started together on a machine
-loaded about eight times over, where pin access alone took 35 minutes in global routing for the
-registers, and none had finished detailed routing after more than two hours. The table gives
-where each stood, from the flow's own reports.
+a wire. The replicator's figures were taken on an earlier RTL, and its present RTL has not been
+laid out. The other six units have no layout figure. The table gives where each stood, from the
+flow's own reports. The ingress and egress rows come from the runs described below. The other rows
+come from runs started together on a machine loaded about eight times over, where pin access alone
+took 35 minutes in global routing for the registers, and none had finished detailed routing after
+more than two hours.
 
 =============== ============================================== ==================================
 unit            last stage reached                             worst setup slack, slow corner
 =============== ============================================== ==================================
-registers       detailed routing, no overflow in global route  +6.39 ns after clock tree
-ingress         detailed routing, no overflow in global route  +3.87 ns after clock tree
-egress          detailed routing, no overflow in global route  +0.92 ns after clock tree
+registers       detailed routing, on an earlier RTL            +6.39 ns after clock tree
+ingress         detailed route iteration 1, 8,532 violations   +3.29 ns after global route
+egress          detailed route iteration 0, 20,449 violations  +0.38 ns after global route
 admission       detailed routing, no overflow in global route  -1.517 ns after global route
 queue manager   detailed routing, no overflow in global route  +0.237 ns after global route
 cell buffer     global placement on the column floorplan       -2.670 ns on the earlier floorplan
@@ -358,6 +360,25 @@ output, so it had only the 7.6 ns that the two port delays and the clock uncerta
 repair closed the last 1.5 ns. The slot still answers in the cycle of the cell, as the specification
 requires, so this through path stays, shortened by the free-entry compares against thresholds
 summed from flops. The present RTL has not been laid out.
+
+The ingress and egress were run on the present RTL with ``make pnr PNR_VARIANTS=ingress`` and
+``PNR_VARIANTS=egress``, two at a time with ``FLOW_CORES=2``, while the load average of the 8-core
+machine stood between 11 and 29. Neither finished detailed routing within the 2-hour limit of
+``make pnr``. We saw where the time goes:
+
+* Synthesis to clock tree took 8.5 minutes (ingress) and 10.6 minutes (egress).
+* Pin access runs twice, once in global routing and again in detailed routing, and uses about one
+  core. Each run took 12 to 26 minutes, while the global route itself took 12 seconds.
+* Iteration 0 of detailed routing took 33 (ingress) and 36 (egress) CPU minutes and left 18,607
+  and 20,449 violations, nearly all Metal2 spacing and shorts. Iteration 1 took another 31 minutes
+  on the ingress and left 8,532.
+* Global routing puts almost every wire on Metal2 and Metal3. Metal4 and Metal5 carry under 1% of
+  their capacity, so the Metal2 tracks that also serve pin access are the crowded ones.
+
+The egress's worst path after global routing runs from the ``queue_egress_response_queue`` input
+through the port's response match and the read-slot arbiter to a port's ``cells_left`` register.
+Hold repair placed five delay cells on it, which cost 3.3 ns at the slow corner, because the same
+inputs also reach flops through short paths. Its slack of 0.38 ns is what is left after them.
 
 In the queue manager, clock tree synthesis found hold misses of up to 2.126 ns at the data inputs of
 the frame record and entry macros. Hold repair closed all 5,631 failing endpoints with 5,369
