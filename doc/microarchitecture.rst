@@ -347,8 +347,8 @@ more than two hours.
 unit            last stage reached                             worst setup slack, slow corner
 =============== ============================================== ==================================
 registers       detailed routing, on an earlier RTL            +6.39 ns after clock tree
-ingress         detailed route iteration 1, 8,532 violations   +3.29 ns after global route
-egress          detailed route iteration 0, 20,449 violations  +0.38 ns after global route
+ingress         routed clean at iteration 4, antenna repair    +3.29 ns after global route
+egress          detailed route iteration 2, 7,920 violations   +0.38 ns after global route
 admission       detailed routing, no overflow in global route  -1.517 ns after global route
 queue manager   detailed routing, no overflow in global route  +0.237 ns after global route
 cell buffer     global placement on the column floorplan       -2.670 ns on the earlier floorplan
@@ -370,8 +370,10 @@ machine stood between 11 and 29. Neither finished detailed routing within the 2-
 * Pin access runs twice, once in global routing and again in detailed routing, and uses about one
   core. Each run took 12 to 26 minutes, while the global route itself took 12 seconds.
 * Iteration 0 of detailed routing took 33 (ingress) and 36 (egress) CPU minutes and left 18,607
-  and 20,449 violations, nearly all Metal2 spacing and shorts. Iteration 1 took another 31 minutes
-  on the ingress and left 8,532.
+  and 20,449 violations, nearly all Metal2 spacing and shorts. On the ingress, iterations 1 to 4
+  took 31, 30, 21 and 1 CPU minutes and left 8,532, 7,343, 438 and 0 violations. Its detailed
+  route took 1 hour 52 minutes in all. Antenna checking then found 14 violations, and the repair
+  starts another detailed route with its own pin access.
 * Global routing puts almost every wire on Metal2 and Metal3. Metal4 and Metal5 carry under 1% of
   their capacity, so the Metal2 tracks that also serve pin access are the crowded ones.
 
