@@ -14,6 +14,7 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parent.parent
 HARNESS = HERE / "mlw_admission_equiv.sv"
+BLOCK_TOP = HERE / "mlw_tm_equiv_sim.sv"
 
 SIZES = {
     "small": {"NUM_PORTS": 4, "NUM_CLASSES": 2, "NUM_CELLS": 32, "EXACT_VICTIM": 0},
@@ -65,20 +66,37 @@ def plant(tree, place, old, new):
     return f"{name} line {hits[0] + 1}"
 
 
-def prefixed_sources(tree, prefix, out):
-    """Write the engine's files with every mlw_ name prefixed, and return their paths."""
-    listing = tree / "rtl" / "mlw_admission.f"
-    if not listing.is_file():
-        fail(f"no rtl/mlw_admission.f in {tree}")
-    names = [line.split("//")[0].strip() for line in listing.read_text().splitlines()]
-    names = [name for name in names if name]
-    for name in names:
-        if name.startswith(("-", "+")):
-            fail(f"option {name} in {listing} is not handled")
-    files = SUPPORT + [name for name in names if name not in SUPPORT]
+def list_files(tree, listing):
+    """Source files of a file list, with nested lists read in place."""
+    path = tree / listing
+    if not path.is_file():
+        fail(f"no {listing} in {tree}")
+    files = []
+    words = [word for line in path.read_text().splitlines()
+             for word in line.split("//")[0].split()]
+    while words:
+        word = words.pop(0)
+        if word == "-f":
+            files += list_files(tree, words.pop(0))
+        elif word.startswith("+incdir+"):
+            continue
+        elif word.startswith(("-", "+")):
+            fail(f"option {word} in {listing} is not handled")
+        else:
+            files.append(word)
+    return files
+
+
+def prefixed_sources(tree, prefix, out, block=False):
+    """Write the engine's (or the block's) files with every mlw_ name prefixed."""
+    if block:
+        names = list_files(tree, "rtl/mlw_tm_small.f")
+    else:
+        names = SUPPORT + [name for name in list_files(tree, "rtl/mlw_admission.f")
+                           if name not in SUPPORT]
     out.mkdir(parents=True, exist_ok=True)
     written = []
-    for name in files:
+    for name in dict.fromkeys(names):
         source = tree / name
         if not source.is_file():
             fail(f"{name} missing in {tree}")
@@ -89,13 +107,14 @@ def prefixed_sources(tree, prefix, out):
     return written
 
 
-def write_sby(path, files, params, mode, depth, engine, free_init):
+def write_sby(path, files, params, mode, depth, engine, free_init, timeout):
     sources = [f.name for f in files] + [HARNESS.name]
     generics = " ".join(f"-G {key}={value}" for key, value in params.items())
     lines = [
         "[options]",
         f"mode {mode}",
         f"depth {depth}",
+        f"timeout {timeout}",
         "",
         "[engines]",
         engine,
@@ -113,10 +132,10 @@ def write_sby(path, files, params, mode, depth, engine, free_init):
 
 def run_sby(work, name, files, args, mode, depth, engine):
     sby = work / f"{name}.sby"
-    write_sby(sby, files, SIZES[args.size], mode, depth, engine, args.free_init)
+    write_sby(sby, files, SIZES[args.size], mode, depth, engine, args.free_init, args.timeout)
     try:
         run = subprocess.run(["sby", "-f", "-d", str(work / name), str(sby)],
-                             capture_output=True, text=True, timeout=args.timeout)
+                             capture_output=True, text=True, timeout=args.timeout + 600)
     except subprocess.TimeoutExpired:
         return "TIMEOUT", []
     (work / f"{name}.log").write_text(run.stdout + run.stderr)
@@ -165,7 +184,9 @@ def main():
     parser.add_argument("--rev", help="revision or folder of the changed build (default: --ref)")
     parser.add_argument("--size", choices=sorted(SIZES), default="small")
     parser.add_argument("--depth", type=int, default=20, help="bounded depth when not proved")
-    parser.add_argument("--quick-depth", type=int, default=8, help="depth of the first bounded run")
+    parser.add_argument("--block-sim", type=int, default=0, metavar="SEEDS",
+                        help="run two whole blocks on random traffic on seeds 1 to SEEDS")
+    parser.add_argument("--cycles", type=int, default=200000, help="cycles of each seed")
     parser.add_argument("--cover", action="store_true", help="reach the covers instead")
     parser.add_argument("--free-init", action="store_true",
                         help="start flops without a reset from free values, not from zero")
@@ -189,8 +210,9 @@ def main():
     rev_name = export_tree(rev, work / "rev_tree")
     if args.plant:
         rev_name += " with " + plant(work / "rev_tree", *args.plant) + " changed"
-    files = (prefixed_sources(work / "ref_tree", "ref_", work / "src")
-             + prefixed_sources(work / "rev_tree", "rev_", work / "src"))
+    block = args.block_sim > 0
+    files = (prefixed_sources(work / "ref_tree", "ref_", work / "src", block)
+             + prefixed_sources(work / "rev_tree", "rev_", work / "src", block))
     what = f"{args.size}, {ref_name} against {rev_name}"
     if args.free_init:
         what += ", free initial values"
@@ -205,19 +227,22 @@ def main():
             print(line)
         fail(f"cover {status}, {what}, see {work}/cover.log")
 
-    # A short bounded run catches a shallow difference before the proof
-    quick = min(args.depth, args.quick_depth)
-    status, summary = run_sby(work, "quick", files, args, "bmc", quick, "abc bmc3")
+    # Random traffic in simulation
+    if block:
+        return simulate(work, files, args, what, [BLOCK_TOP], "mlw_tm_equiv_sim", args.block_sim)
+
+    # Model, and the reset cycle
+    status, summary = run_sby(work, "model", files, args, "bmc", 1, "abc bmc3")
     if status != "PASS":
-        return report_difference(work, "quick", status, summary, what, quick)
+        return report_difference(work, "model", status, summary, what, 1)
 
     # Unbounded proof
-    proof = dprove(work, "quick", args.prove_timeout)
+    proof = dprove(work, "model", args.prove_timeout)
     if proof == "PASS":
         print(f"PASS    equiv ({what}: outputs equal in every cycle, unbounded, dprove)")
         return 0
 
-    # Bounded check to the full depth, and the trace of a difference
+    # Bounded check, and the trace of a difference
     status, summary = run_sby(work, "bmc", files, args, "bmc", args.depth, "abc bmc3")
     note = f"dprove {proof}"
     if status == "PASS" and proof != "FAIL":
@@ -227,7 +252,53 @@ def main():
     return report_difference(work, "bmc", status, summary, f"{what}, {note}", args.depth)
 
 
+def frames_checked(work, name):
+    """Frames that bmc3 finished, from its progress lines."""
+    log = work / name / "logfile.txt"
+    frames = re.findall(r"engine_\d+: +(\d+) \+ :", log.read_text()) if log.is_file() else []
+    return int(frames[-1]) + 1 if frames else 0
+
+
+def simulate(work, files, args, what, tops, top, seeds):
+    """Build a random-traffic top in Verilator and run each seed."""
+    params = [f"-G{key}={value}" for key, value in SIZES[args.size].items()]
+    build = subprocess.run(
+        ["verilator", "--binary", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+         "-j", "2", "--top-module", top, "--Mdir", str(work / "sim"),
+         *params, *map(str, files), *map(str, tops)],
+        capture_output=True, text=True)
+    (work / "sim_build.log").write_text(build.stdout + build.stderr)
+    if build.returncode != 0:
+        fail(f"simulation build failed, see {work}/sim_build.log")
+    binary = work / "sim" / f"V{top}"
+    failed = []
+    for seed in range(1, seeds + 1):
+        try:
+            run = subprocess.run([str(binary), f"+seed={seed}", f"+cycles={args.cycles}"],
+                                 capture_output=True, text=True, timeout=args.timeout)
+            output = run.stdout + run.stderr
+            code = run.returncode
+        except subprocess.TimeoutExpired:
+            output, code = "timeout\n", 1
+        (work / f"sim_seed{seed}.log").write_text(output)
+        result = [line for line in output.splitlines() if line.startswith("RESULT")]
+        if code != 0 or not result or "PASS" not in result[0]:
+            first = next((line for line in output.splitlines() if "Assertion failed" in line
+                          or "%Error" in line or line.startswith("DIFF")), "no RESULT line")
+            print(f"        seed {seed}: {first.strip()}")
+            failed.append(seed)
+        else:
+            print(f"        {result[0]}")
+    if failed:
+        fail(f"simulation, {what}, seeds {failed} differ, see {work}/sim_seed<n>.log")
+    print(f"PASS    equiv sim ({what}, {top}: {seeds} seeds of {args.cycles} cycles, outputs equal)")
+    return 0
+
+
 def report_difference(work, name, status, summary, what, depth):
+    if status != "FAIL":
+        print(f"        no difference in the first {frames_checked(work, name)} cycles "
+              f"(bounded, not finished)")
     for line in failed_outputs(summary):
         print(f"        differs: {line}")
     traces = sorted((work / name).glob("engine_*/trace.vcd"))

@@ -142,7 +142,8 @@ module mlw_admission_equiv
   assign grant_taken = grant_valid && load_s0;
   assign grant_port  = grant_cell.port;
 
-  always_comb begin
+  // Checks are sampled at the clock edge, so a simulation sees no partly updated cycle.
+  always_ff @(posedge clk) begin
     if (grant_taken) begin
       assume (32'(grant_port) < NUM_PORTS);
       assume (!(valid_s0_q && cell_s0_q.port == grant_port));
@@ -181,7 +182,7 @@ module mlw_admission_equiv
   end
 
   // QUEUE NUMBERS IN RANGE
-  always_comb begin
+  always_ff @(posedge clk) begin
     assume (32'(replicator_queue_append_queue) < NUM_QUEUES);
     assume (32'(queue_egress_response_queue) < NUM_QUEUES);
     assume (32'(queue_admission_response_queue) < NUM_QUEUES);
@@ -352,7 +353,7 @@ module mlw_admission_equiv
   // OUTPUTS EQUAL
   // The copy mask and the charge are compared while the slot holds a cell, and the class and copies
   // of a drop statistic while it is valid, because outside those cycles no unit reads them.
-  always_comb begin
+  always_ff @(posedge clk) begin
     assert (rev_write == ref_write);
     assert (rev_drop == ref_drop);
     if (valid_s1_q) begin
