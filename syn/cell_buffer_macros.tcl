@@ -44,40 +44,46 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 
 # LINK, FREE LIST AND CHAIN MACROS
-# Link copy A with the first chain RAM and free lists 0 and 1 face link copy B with the second
-# chain RAM and free lists 2 and 3.
-proc small_row {pattern index} {
-  set order [list \
-    "u_link_X/g_macros.g_block\[0\]" "u_link_X/g_macros.g_block\[1\]" \
-    "u_link_X/g_macros.g_block\[2\]" "u_link_X/g_macros.g_block\[3\]" \
-    "u_chain_fifo/g_ram\[Y\].u_sram/g_macros.g_block\[0\]" \
-    "u_chain_fifo/g_ram\[Y\].u_sram/g_macros.g_block\[1\]" \
-    "g_bank\[Z0\].u_free_list" "g_bank\[Z1\].u_free_list"]
-  return [string map $pattern [lindex $order $index]]
-}
+# Each RAM takes one pair of facing columns: two macros in the lower row (MX) and two above them
+# (R0). Link copy A sits at the left edge, beside the pins of the read port, because its output
+# leaves the block in the cycle of the macro read. The walker reads copy B and feeds the free
+# lists, so those two pairs are neighbours.
+set small_columns [list \
+  [list "u_link_a/g_macros.g_block\[0\]" "u_link_a/g_macros.g_block\[2\]"] \
+  [list "u_link_a/g_macros.g_block\[1\]" "u_link_a/g_macros.g_block\[3\]"] \
+  [list "g_bank\[0\].u_free_list" "g_bank\[2\].u_free_list"] \
+  [list "g_bank\[1\].u_free_list" "g_bank\[3\].u_free_list"] \
+  [list "u_link_b/g_macros.g_block\[0\]" "u_link_b/g_macros.g_block\[2\]"] \
+  [list "u_link_b/g_macros.g_block\[1\]" "u_link_b/g_macros.g_block\[3\]"] \
+  [list "u_chain_fifo/g_ram\[0\].u_sram/g_macros.g_block\[0\]" \
+    "u_chain_fifo/g_ram\[1\].u_sram/g_macros.g_block\[0\]"] \
+  [list "u_chain_fifo/g_ram\[0\].u_sram/g_macros.g_block\[1\]" \
+    "u_chain_fifo/g_ram\[1\].u_sram/g_macros.g_block\[1\]"]]
 
-set rows [list \
-  [list {X a Y 0 Z0 0 Z1 1} MX $small_base] \
-  [list {X b Y 1 Z0 2 Z1 3} R0 [expr {$small_base + $small_height + $facing_gap}]]]
-
-foreach row $rows {
-  lassign $row pattern orientation y
-  set x $margin
-  for {set index 0} {$index < 8} {incr index} {
-    set prefix [small_row $pattern $index]
-    set found 0
-    foreach inst [[ord::get_db_block] getInsts] {
-      set name [string map {\\ ""} [$inst getName]]
-      if {[string first $prefix $name] == 0 && [[$inst getMaster] getType] == "BLOCK"} {
-        place $inst $x $y $orientation
-        set x [expr {$x + [[$inst getMaster] getWidth] / 1000.0 + $macro_gap}]
-        incr found
-      }
-    }
-    if {$found != 1} {
-      error "expected one macro under $prefix, found $found"
+proc find_macro {prefix} {
+  set found {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    set name [string map {\\ ""} [$inst getName]]
+    if {[string first $prefix $name] == 0 && [[$inst getMaster] getType] == "BLOCK"} {
+      lappend found $inst
     }
   }
+  if {[llength $found] != 1} {
+    error "expected one macro under $prefix, found [llength $found]"
+  }
+  return [lindex $found 0]
+}
+
+set upper_row [expr {$small_base + $small_height + $facing_gap}]
+set x $margin
+foreach column $small_columns {
+  lassign $column lower_prefix upper_prefix
+  set lower [find_macro $lower_prefix]
+  set upper [find_macro $upper_prefix]
+  place $lower $x $small_base MX
+  place $upper $x $upper_row R0
+  set width [expr {max([[$lower getMaster] getWidth], [[$upper getMaster] getWidth]) / 1000.0}]
+  set x [expr {$x + $width + $macro_gap}]
 }
 
 foreach inst [[ord::get_db_block] getInsts] {
