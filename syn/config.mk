@@ -60,6 +60,7 @@ export MACRO_PLACE_HALO = 40 100
 export MACRO_PLACEMENT_TCL = $(SOURCE_ROOT)/syn/cell_buffer_macros.tcl
 export IO_CONSTRAINTS = $(SOURCE_ROOT)/syn/cell_buffer_pins.tcl
 export TAPCELL_TCL = $(SOURCE_ROOT)/syn/cell_buffer_rows.tcl
+export PRE_CTS_TCL = $(SOURCE_ROOT)/syn/cell_buffer_cts.tcl
 # The macros cover most of the die and block Metal1 to Metal4, so the congestion estimate of
 # global placement never reaches its target and only costs time.
 export GPL_ROUTABILITY_DRIVEN = 0
