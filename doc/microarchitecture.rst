@@ -316,9 +316,35 @@ Floorplan notes:
   5,600 um die 178 endpoints failed setup after clock tree synthesis, the worst by 4.766 ns, and
   repair stopped at -2.670 ns with the read-data flops (``buffer_egress_data``) worst. The macro
   read takes 7.37 ns at the slow corner, which leaves too little of the cycle for such wires. The
-  four banks of each slice now form one column, facing rows share a 350 um channel of which the
-  middle 150 um holds cells, and the link, free-list and chain macros sit in two facing rows between
-  the two halves of the data array. Rows are cut 40 um beside and 100 um above and below each macro.
+  four banks of each slice now form one column, and facing rows share a 350 um channel. The link,
+  free-list and chain macros sit in two facing rows between the two halves of the data array, each
+  RAM as a 2 x 2 block of facing macros. From the left edge the blocks are link copy A, the free
+  lists, link copy B and the chain FIFO, so the walker's path from link copy B to the free lists
+  stays short.
+* The link word (``buffer_egress_link``) leaves the cell buffer in the cycle of the macro read. Its
+  path holds the clock insertion delay at link copy A, the macro access (7.24 to 7.35 ns at the slow
+  corner), the block mux and the wire to the pin, against the 11.47 ns that the output delay and
+  the clock uncertainty leave. ``syn/cell_buffer_pins.tcl`` therefore places the pins of the read
+  port, the link output, the allocator answer, the link write and the clock on the left edge, in
+  the channel in front of link copy A (y from 2,900 to 3,230 um). With freely placed pins the clock
+  entered at the lower right corner, the insertion delay at the macros was 3.9 to 4.3 ns, and the
+  link outputs failed by 1.536 ns after repair. The read-bank-to-write-cell path
+  (``egress_buffer_read_cell`` to ``buffer_ingress_cell_s1``) also crossed the die twice and failed
+  by 0.23 ns before clock tree synthesis. With the clock at the middle of the left edge, a trial
+  clock tree on the same placement gave about 1.1 ns less insertion delay.
+* ``syn/cell_buffer_rows.tcl`` cuts the rows 40 um beside and 20 um above and below each macro,
+  and a hard placement blockage keeps cells out of the 100 um in front of each pin edge, so the
+  middle 150 um of every channel holds cells. The 200 um gaps where two macros turn their backs to
+  each other hold rows too. Clock tree synthesis puts the leaf buffer of the four banks of a column
+  at their centroid, which lies in such a gap. With rows cut 100 um above and below every macro,
+  detailed placement could reach no row from there and the run stopped after clock tree synthesis.
+* The latency balancer of clock tree synthesis delays the whole macro clock tree by a chain of
+  buffers, to match the insertion delay of the register tree. In the cell buffer that chain held
+  six buffers and about 0.8 ns, and it only costs the link read slack, because the link ends at a
+  port timed against the ideal clock. ``syn/cell_buffer_cts.tcl`` removes the chain right after
+  clock tree synthesis, and the repair that follows times the flop-to-macro and macro-to-flop paths
+  on the tree as it is then. On the same placement the link's slack before repair went from
+  -0.412 ns to -0.117 ns.
 * Global placement of the cell buffer runs without its routability mode. Macros cover most of the
   die, so the congestion estimate never reached its target and the retries only cost time.
 * The macros get their own grid, with Metal5 stripes across their Metal4 supply straps taken up to
@@ -349,7 +375,7 @@ ingress         detailed routing, no overflow in global route  +3.87 ns after cl
 egress          detailed routing, no overflow in global route  +0.92 ns after clock tree
 admission       detailed routing, no overflow in global route  -1.517 ns after global route
 queue manager   detailed routing, no overflow in global route  +0.237 ns after global route
-cell buffer     global placement on the column floorplan       -2.670 ns on the earlier floorplan
+cell buffer     detailed routing, no overflow in global route  -0.150 ns after global route
 =============== ============================================== ==================================
 
 The admission engine before the slot register stage cannot pass at this size. Its worst path ran from the
@@ -363,8 +389,18 @@ In the queue manager, clock tree synthesis found hold misses of up to 2.126 ns a
 the frame record and entry macros. Hold repair closed all 5,631 failing endpoints with 5,369
 buffers, and after global routing 15 more buffers closed the last six, with the setup slack at
 +0.237 ns. The hold misses that synthesis reports at macro inputs are therefore repaired in layout.
-The cell buffer run on the earlier floorplan was stopped before its hold repair, so it gives no such
-figure yet.
+
+The cell buffer row is the ``make pnr PNR_VARIANTS=cell_buffer`` run (2 cores) on the present
+floorplan without the removal of the macro clock's delay chain. Its worst path is the link output
+(``buffer_egress_link[11]``). Repair left it at +0.082 ns after clock tree synthesis, and it fell
+to -0.150 ns after global routing, with four endpoints failing. Hold closed at both stages, with 72
+hold buffers after clock tree synthesis and 3 more after global routing. Global routing ended with
+no overflow on 33,076 instances (0.383 mm2 of standard cells), and the first pass of detailed
+routing left 13,567 violations for the later passes. The steps took 13 minutes up to clock tree
+synthesis and 29 minutes in global routing on the loaded machine. With the delay chain removed,
+the same flow reached +0.268 ns of setup slack and +0.201 ns of hold slack after clock tree
+synthesis. Neither run has finished detailed routing, so the cell buffer has no row in the
+results table.
 
 Gate-level check
 ~~~~~~~~~~~~~~~~
