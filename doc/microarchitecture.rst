@@ -353,77 +353,62 @@ Floorplan notes:
   engine) to 6,357 (egress) buffers per unit. The 0.5 ns minimum input delay is shorter than the
   clock tree's insertion delay of about 0.9 ns, so every path from an input to a flop needs them.
 
-Results from ``make pnr`` (slack in ns):
+No unit has a passing ``make pnr`` result on the present RTL. The runs described here were made
+with ``FLOW_CORES=2``, several at a time, on an 8-core machine whose load average stood between 10
+and 29, and each was stopped by the 2-hour limit of ``make pnr`` or by us in detailed routing. The
+table gives the last stage each reached and the worst slow-corner setup slack the flow reported
+there, from estimated parasitics. Hold closed at clock tree synthesis and global routing in every
+run. The replicator passed on an earlier RTL (9,748 cells, 0.147 mm2, 51% utilization, no DRC
+violation, every net routed, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns at the slow and
+fast corners), and its present RTL was not laid out. The registers were not laid out on this RTL.
 
-=============== ======= ====== ===== ==== ===== ========== ========== ========= =========
-unit            cells   mm2    util  DRC  open  setup slow setup fast hold slow hold fast
-=============== ======= ====== ===== ==== ===== ========== ========== ========= =========
-replicator      9,748   0.147  51%   0    0     8.093      10.160     0.286     0.194
-=============== ======= ====== ===== ==== ===== ========== ========== ========= =========
+=============== ================================================ ================================
+unit            last stage reached                               worst setup slack, slow corner
+=============== ================================================ ================================
+admission       pin access of detailed routing (2-hour limit)    -0.71 ns after global route
+ingress         routed without violations after 1 h 52 min,      +3.29 ns after global route
+                then antenna repair's second route
+egress          detailed route iteration 3, about 6,400          +0.38 ns after global route
+                violations
+queue manager   detailed route iteration 1, 24,892 violations    +0.33 ns after global route
+cell buffer     routed without violations, then antenna          -0.150 ns after global route
+                repair's second route (2-hour limit)
+=============== ================================================ ================================
 
-Cells count every standard cell but fill, decap and tap cells, and open counts signal nets without
-a wire. The replicator's figures were taken on an earlier RTL, and its present RTL has not been
-laid out. The other six units have no layout figure. The table gives where each stood, from the
-flow's own reports. The ingress and egress rows come from the runs described below. The other rows
-come from runs started together on a machine loaded about eight times over, where pin access alone
-took 35 minutes in global routing for the registers, and none had finished detailed routing after
-more than two hours.
+The admission engine's miss is its through path from the slot inputs to
+``admission_ingress_charge_s1``, which has only the 7.6 ns that the two port delays and the clock
+uncertainty leave. The slot answers in the cycle of the cell, as the specification requires, so
+this path stays in the unit and must be shortened in the RTL.
 
-=============== ============================================== ==================================
-unit            last stage reached                             worst setup slack, slow corner
-=============== ============================================== ==================================
-registers       detailed routing, on an earlier RTL            +6.39 ns after clock tree
-ingress         routed clean at iteration 4, antenna repair    +3.29 ns after global route
-egress          detailed route iteration 2, 7,920 violations   +0.38 ns after global route
-admission       detailed routing, no overflow in global route  -1.517 ns after global route
-queue manager   detailed routing, no overflow in global route  +0.237 ns after global route
-cell buffer     detailed routing, no overflow in global route  -0.150 ns after global route
-=============== ============================================== ==================================
-
-The admission engine before the slot register stage cannot pass at this size. Its worst path ran from the
-``queue_free_entries`` input through the entry pool check to the ``admission_ingress_charge_s1``
-output, so it had only the 7.6 ns that the two port delays and the clock uncertainty leave, and no
-repair closed the last 1.5 ns. The slot still answers in the cycle of the cell, as the specification
-requires, so this through path stays, shortened by the free-entry compares against thresholds
-summed from flops. The present RTL has not been laid out.
-
-The ingress and egress were run on the present RTL with ``make pnr PNR_VARIANTS=ingress`` and
-``PNR_VARIANTS=egress``, two at a time with ``FLOW_CORES=2``, while the load average of the 8-core
-machine stood between 11 and 29. Neither finished detailed routing within the 2-hour limit of
-``make pnr``. We saw where the time goes:
+We saw where the time goes in the ingress and egress runs:
 
 * Synthesis to clock tree took 8.5 minutes (ingress) and 10.6 minutes (egress).
 * Pin access runs twice, once in global routing and again in detailed routing, and uses about one
   core. Each run took 12 to 26 minutes, while the global route itself took 12 seconds.
 * Iteration 0 of detailed routing took 33 (ingress) and 36 (egress) CPU minutes and left 18,607
   and 20,449 violations, nearly all Metal2 spacing and shorts. On the ingress, iterations 1 to 4
-  took 31, 30, 21 and 1 CPU minutes and left 8,532, 7,343, 438 and 0 violations. Its detailed
-  route took 1 hour 52 minutes in all. Antenna checking then found 14 violations, and the repair
-  starts another detailed route with its own pin access.
+  took 31, 30, 21 and 1 CPU minutes and left 8,532, 7,343, 438 and 0 violations. Antenna checking
+  then found 14 violations, and the repair starts another detailed route with its own pin access.
 * Global routing puts almost every wire on Metal2 and Metal3. Metal4 and Metal5 carry under 1% of
   their capacity, so the Metal2 tracks that also serve pin access are the crowded ones.
 
 The egress's worst path after global routing runs from the ``queue_egress_response_queue`` input
 through the port's response match and the read-slot arbiter to a port's ``cells_left`` register.
 Hold repair placed five delay cells on it, which cost 3.3 ns at the slow corner, because the same
-inputs also reach flops through short paths. Its slack of 0.38 ns is what is left after them.
+inputs also reach flops through short paths.
 
-In the queue manager, clock tree synthesis found hold misses of up to 2.126 ns at the data inputs of
-the frame record and entry macros. Hold repair closed all 5,631 failing endpoints with 5,369
-buffers, and after global routing 15 more buffers closed the last six, with the setup slack at
-+0.237 ns. The hold misses that synthesis reports at macro inputs are therefore repaired in layout.
+In the queue manager, clock tree synthesis finds hold misses of up to 2.126 ns at the data inputs of
+the frame record and entry macros, and hold repair closes them, so the hold misses that synthesis
+reports at macro inputs are repaired in layout.
 
-The cell buffer row is the ``make pnr PNR_VARIANTS=cell_buffer`` run (2 cores) on the present
-floorplan without the removal of the macro clock's delay chain. Its worst path is the link output
-(``buffer_egress_link[11]``). Repair left it at +0.082 ns after clock tree synthesis, and it fell
-to -0.150 ns after global routing, with four endpoints failing. Hold closed at both stages, with 72
-hold buffers after clock tree synthesis and 3 more after global routing. Global routing ended with
-no overflow on 33,076 instances (0.383 mm2 of standard cells), and the first pass of detailed
-routing left 13,567 violations for the later passes. The steps took 13 minutes up to clock tree
-synthesis and 29 minutes in global routing on the loaded machine. With the delay chain removed,
-the same flow reached +0.268 ns of setup slack and +0.201 ns of hold slack after clock tree
-synthesis. Neither run has finished detailed routing, so the cell buffer has no row in the
-results table.
+The cell buffer row is a run on the present floorplan without the removal of the macro clock's
+delay chain. Its worst path is the link output (``buffer_egress_link[11]``). Repair left it at
++0.082 ns after clock tree synthesis, and it fell to -0.150 ns after global routing, with four
+endpoints failing. Global routing ended with no overflow on 33,076 instances, detailed routing
+reached no violation after its third pass, and antenna checking found 2 violations, whose repair
+route was stopped by the 2-hour limit. With the delay chain removed, the same flow reached
++0.268 ns of setup slack and +0.201 ns of hold slack after clock tree synthesis. That run has not
+finished.
 
 Layout of the replication engine and the scheduled-traffic egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,15 +442,12 @@ The sizes are chosen so that every storage keeps the form it has at full size:
 Both variants pass slang and Verilator ``-Wall`` lint at these parameters. The die comes from the
 common 40% utilization, and the macro halo is 40 um, as on the queue manager.
 
-Neither layout has finished. We ran ``make pnr PNR_VARIANTS=frer_reduced FLOW_CORES=2`` and
-``make pnr PNR_VARIANTS=tas_reduced FLOW_CORES=2`` side by side on a machine loaded about three
-times over, where each step got well under one core. The first runs were stopped by the 2-hour
-limit (PNR_TIMEOUT) at the start of detailed routing, after global routing had ended without
-overflow. A second ``make pnr`` of each resumed at detailed routing. After 56 minutes both had
-finished pin access and 10% of the first routing pass with no violation, and we stopped them,
-because that pass alone would have run past the limit again. There is therefore no routed netlist,
-no DRC count and no extracted timing for either block. The table gives the last figures that the
-flow reported (after global routing, from its estimated parasitics).
+Neither layout has finished. Runs of ``make pnr PNR_VARIANTS=frer_reduced`` and
+``PNR_VARIANTS=tas_reduced`` with ``FLOW_CORES=2`` on the loaded machine reached global routing
+without overflow and were stopped by the 2-hour limit, or by us, in detailed routing, where the
+scheduled-traffic egress left 77,916 violations at 40% of its first pass. There is therefore no
+routed netlist, no DRC count and no extracted timing for either block. The table gives the last
+figures that the flow reported (after global routing, from its estimated parasitics).
 
 =============================== ================== ==================
 figure                          frer_reduced       tas_reduced

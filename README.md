@@ -101,7 +101,7 @@ coverage build and reports the tests, the coverage and the cover points.
 | `make synth` | OpenROAD-flow-scripts synthesis of V16, V8, the replication engine and the scheduled-traffic egress at full size (or `SYNTH_VARIANTS=` one of them, `admission_v16` or `admission_v8`), per unit with the area script, and timing at the slow and fast corners; every variant runs, and any negative setup slack fails |
 | `make synth-gates` | generic gates and flops per unit, without technology mapping |
 | `make pnr` | layout from `syn/config.mk` and `syn/constraints.sdc` of the traffic manager unit by unit and of the two further blocks whole at reduced size (`frer_reduced`, `tas_reduced`), each variant under a two-hour limit; every variant runs, and an unrouted net, a router DRC violation, a port or endpoint without constraints or a negative slack at either corner fails (`PNR_VARIANTS=` for one) |
-| `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, one frame delivered |
+| `make gls` | the synthesized small build in Icarus from X: control outputs known after reset, frames delivered, APB answers |
 | `make gls-layout` | the same check with the routed netlists of the five units laid out at the small build's size |
 | `make gls-frer`, `make gls-tas` | the synthesized replication engine and scheduled-traffic egress at shipped size in Icarus from X, with the test of the Gate-level check in the microarchitecture notes |
 | `make gls-frer-layout`, `make gls-tas-layout` | the same tests on the routed netlists of `frer_reduced` and `tas_reduced` (after `make pnr`) |
@@ -113,9 +113,9 @@ RTL file lists are `rtl/mlw_tm_v16.f`, `rtl/mlw_tm_v8.f`, `rtl/mlw_tm_small.f`,
 ## Measured results
 
 Every figure was measured by the make target named beside it, on the RTL of this repository,
-except the rows marked single-stage slot and the layout and gate-level rows, which were measured on
-the RTL before this build gave the write slot its look-ahead stage, moved the replication engine's
-buffers and counters to RAM and changed the egress read order and the scheduled-traffic egress.
+except the rows marked single-stage slot and the replicator's layout, which were measured on the RTL
+before this build gave the write slot its look-ahead stage, moved the replication engine's buffers
+and counters to RAM and changed the egress read order and the scheduled-traffic egress.
 
 | figure | result | target | measured by |
 |---|---|---|---|
@@ -146,9 +146,12 @@ buffers and counters to RAM and changed the egress read order and the scheduled-
 | Admission engine alone at V8 size, single-stage slot | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
 | Admission engine alone at V16 size, two-stage write slot | 471,830 cells, 10,013 flops, 4.518 mm2; worst setup slack -2.252 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.434 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
 | V16 synthesis at full size, single-stage slot | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
+| V16 synthesis at full size | 1,259,548 cells, 86,063 flops, 75 SRAM macros, 31.87 mm2; worst setup slack -0.534 ns slow (from `outcome_released` of the admission engine's queue counters to the write slot's `tail_need_q`) and +8.724 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
+| Replication engine synthesis at full size (`mlw_frer_v16`) | 270,282 cells, 41,709 flops, 7 SRAM macros, 4.654 mm2; worst setup slack +4.513 ns slow and +9.150 ns fast, hold -0.455 ns slow and -0.233 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=frer` |
 | Scheduled-traffic egress alone (`mlw_tas`) | 104,677 cells, 9,593 flops, 5 SRAM macros, 2.610 mm2; worst setup slack +2.852 ns slow (from `s_axis_tuser` to the 67-bit busy time) and +7.308 ns fast; hold -0.491 ns slow and -0.249 ns fast before layout, at the open-time table's macro inputs | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=tas` |
-| Layout, unit by unit | replicator: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast); the other units did not finish | every net routed, no DRC, no negative slack | `make pnr PNR_VARIANTS=replicator` |
-| Gate-level check of the synthesized small build | from X, every control output known after reset, one frame delivered | known outputs, frame delivered | `make gls` |
+| Layout | no variant passes on this RTL; the last stage and slack of each run are in the Layout notes of the microarchitecture; replicator on an earlier RTL: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast) | every net routed, no DRC, no negative slack, each variant within two hours | `make pnr` |
+| Gate-level check of the synthesized small build | from X, every control output low through reset and known after it, a beat taken in the first cycle after reset, a one-cell unicast and a 150-byte multicast frame delivered with backpressure, APB reads and errors as specified | known outputs, frames delivered | `make gls` |
+| Gate-level checks of the two further blocks, synthesized at shipped size | scheduled-traffic egress passes (frames on both MACs, counters, a two-entry gate list); replication engine fails: `m_axis_tlast` is X while tvalid is low until each port's first frame, every other check passes | known outputs, frames delivered | `make gls-tas`, `make gls-frer` |
 | `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 30 minutes (lint 9 s, elaboration 23 s, proofs 151 s, coverage 1,133 s, mutants 355 s) in a fresh clone, sharing the machine for its first 17 minutes with the coverage stage of an interrupted run | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
@@ -160,30 +163,40 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 its reason. Failing tests stay in the suite and are listed in `dv/known_failures.txt`, so they run
 and report on every test run without failing it.
 
-- V16 timing at 64 MHz is not shown on this RTL. The write slot now has a look-ahead stage, and its
-  decision ranks and selects in log depth. Alone at V16 size the engine now gives -2.252 ns at the
-  slow corner (`make synth SYNTH_VARIANTS=admission_v16`, -2.944 ns with the single-stage slot), on
-  a path from the `csr_class_limit` input to the `admission_ingress_charge_s1` output, which the
-  unit-alone run times against a quarter of the period at each end. A report by unit on that
-  netlist, run by hand, also showed misses into the write slot's tail-drop need register (-0.878 ns)
-  and the RESERVE write's shortfall register (-0.394 ns). The pushout engine's paths met with
-  +5.901 ns, and every path from the RESERVE write's registers, the new raise included, met. The whole V16 and V8 blocks were
-  not synthesized again on this RTL, because a V16 run takes over an hour on a quiet machine. The
-  last whole-block figures (V16 -3.611 ns, V8 +0.306 ns at the slow corner) were measured on the
-  single-stage slot. The area change that forms each queue test only for the queue that changed is
-  not built, so the admission engine is still about 242,000 generic cells at V16 (238,000 before the
-  look-ahead stage, counted with `syn/unit_gates.tcl` by hand).
+- `make synth` fails on V16 by 0.534 ns at the slow corner (`make synth SYNTH_VARIANTS=v16`), on a
+  path inside the admission engine from `outcome_released` of its queue counters to the write
+  slot's tail-drop need register (`tail_need_q`). Alone at V16 size the engine gives -2.252 ns
+  (`make synth SYNTH_VARIANTS=admission_v16`), on its through path from the `csr_class_limit`
+  input to the `admission_ingress_charge_s1` output, which the unit-alone run times against a
+  quarter of the period at each end. A report by unit on that netlist, run by hand, also showed
+  misses into `tail_need_q` (-0.878 ns) and the RESERVE write's shortfall register (-0.394 ns).
+  V8, the replication engine and the scheduled-traffic egress were not synthesized whole on this
+  RTL by this build's `make synth`. The replication engine met with +4.513 ns and the egress with
+  +2.852 ns in their own runs (`SYNTH_VARIANTS=frer`, `tas`). The V16 run took about three and a
+  half hours on a machine loaded about three times over. The admission engine is still about
+  242,000 generic cells at V16 (counted with `syn/unit_gates.tcl` by hand).
 - Before layout the V16 and V8 blocks miss hold by up to 0.600 ns at SRAM macro inputs fed straight
-  from flops. The queue manager's layout repaired such misses to +0.204 ns.
-- `make pnr` passes for the replicator only. The queue manager's run at 1,024 cells, started afresh
-  on the queue manager's RTL, which this build did not change, passed global routing with setup
-  repaired to -0.006 ns and hold to +0.204 ns, and was still in detailed routing when this build was
-  landed, so it has no result. The cell buffer's run on the column floorplan reached clock tree
-  synthesis with 24 setup misses, all on the link read outputs (`buffer_egress_link`, -1.536 ns at
-  the slow corner), and was stopped there to free the machine for the admission engine's synthesis.
-  The registers, ingress, egress, admission engine and the two further blocks (variants `frer` and
-  `tas`) were not laid out, and `make gls-layout`, which needs the five routed small-size units, has
-  not run. `make gls` was not run on this RTL.
+  from flops. Layout repairs such misses, as the queue manager's runs show.
+- `make pnr` fails. No variant finished on this RTL within the 2-hour limit per variant, so none
+  has a routed netlist, DRC count or extracted timing. Every run was made with two cores while
+  several flows shared an 8-core machine, and none has been made with the default of every core.
+  The best figures, all from estimated parasitics at the slow corner: the cell buffer routed
+  without violations on its floorplan with pins beside the link RAM, and its antenna repair route
+  was stopped by the limit, at -0.150 ns after global routing (+0.268 ns after clock tree synthesis
+  with the macro clock's delay chain removed, a run that has not finished); the ingress routed
+  without violations after 1 hour 52 minutes of detailed routing (+3.29 ns); the egress (+0.38 ns),
+  the queue manager (+0.33 ns) and the two further blocks at reduced size (+0.19 ns each) were in
+  detailed routing. The admission engine misses at its small layout size too, by 0.71 ns after
+  global routing on its through path to `admission_ingress_charge_s1`, which only RTL can shorten.
+  The registers and the replicator were not laid out on this RTL. Global routing leaves nearly
+  every wire on Metal2 and Metal3, and pin access runs twice and takes 12 to 46 minutes a run on
+  one core, which is where most of the time goes. `make gls-layout`, `make gls-frer-layout` and
+  `make gls-tas-layout` need routed netlists and have not run.
+- The replication engine's gate-level check fails: `m_axis_tlast` of each port is X from reset until
+  that port's first frame, while tvalid is low (`make gls-frer`). The AXI4-Stream receiver ignores
+  tlast while tvalid is low, but the check holds every control output to being known, as for the
+  traffic manager. tlast is held in the packer's data register, which has no reset. Verilator, which starts from random values, cannot
+  see it.
 - At 16 ports a late refill is proven to be read in time only while the writer's forced bank holds
   it back in at most three read decisions. When every ready free cell is in one bank, the
   specification lets tvalid drop for up to 13 cycles inside a frame at 16 ports, which the MAC's
