@@ -170,9 +170,9 @@ and report on every test run without failing it.
   input to the `admission_ingress_charge_s1` output, which the unit-alone run times against a
   quarter of the period at each end. A report by unit on that netlist, run by hand, also showed
   misses into `tail_need_q` (-0.878 ns) and the RESERVE write's shortfall register (-0.394 ns).
-  V8, the replication engine and the scheduled-traffic egress were not synthesized whole on this
-  RTL by this build's `make synth`. The replication engine met with +4.513 ns and the egress with
-  +2.852 ns in their own runs (`SYNTH_VARIANTS=frer`, `tas`). The V16 run took about three and a
+  V8 was not synthesized on this RTL, and its last figure (+0.306 ns) is the single-stage slot row.
+  The replication engine met with +4.513 ns and the scheduled-traffic egress with +2.852 ns
+  (`make synth SYNTH_VARIANTS=frer`, `tas`). The V16 run took about three and a
   half hours on a machine loaded about three times over. The admission engine is still about
   242,000 generic cells at V16 (counted with `syn/unit_gates.tcl` by hand).
 - Before layout the V16 and V8 blocks miss hold by up to 0.600 ns at SRAM macro inputs fed straight
@@ -195,8 +195,8 @@ and report on every test run without failing it.
 - The replication engine's gate-level check fails: `m_axis_tlast` of each port is X from reset until
   that port's first frame, while tvalid is low (`make gls-frer`). The AXI4-Stream receiver ignores
   tlast while tvalid is low, but the check holds every control output to being known, as for the
-  traffic manager. tlast is held in the packer's data register, which has no reset. Verilator, which starts from random values, cannot
-  see it.
+  traffic manager. tlast is held in the packer's data register, which has no reset. Verilator,
+  which starts from random values, cannot see it.
 - At 16 ports a late refill is proven to be read in time only while the writer's forced bank holds
   it back in at most three read decisions. When every ready free cell is in one bank, the
   specification lets tvalid drop for up to 13 cycles inside a frame at 16 ports, which the MAC's
