@@ -224,15 +224,13 @@ STDCELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 STDCELL_LIBERTY = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 $(GLS_NETLIST): $(wildcard rtl/*.sv) syn/config.mk | flow-home
-	@mkdir -p $(GLS_FOLDER)
-	@timeout $(SYNTH_TIMEOUT) $(FLOW_MAKE) -C $(GLS_FOLDER) VARIANT=small NUM_CORES=$(FLOW_CORES) synth \
-	  > $(GLS_FOLDER)/flow.log 2>&1 || { echo "FAIL    synth small (see $(GLS_FOLDER)/flow.log)"; tail -n 25 $(GLS_FOLDER)/flow.log; exit 1; }
+	$(call gls_synth,small)
 
 # Icarus run of netlists $(1) from X under testbench $(2) of dv/gls, with the standard cell models and
 # the iverilog options $(3)
 define gls_run
 @test -f $(STDCELL_VERILOG)/sg13g2_stdcell.v || { echo "FAIL    $@ (no standard cell models under $(STDCELL_VERILOG))"; exit 1; }
-@iverilog -g2012 -gno-specify $(3) -o $(BUILD)/gls/$@.vvp -s $(2) $(wildcard $(STDCELL_VERILOG)/*.v) $(1) \
+@iverilog -g2012 -gno-specify -Idv/gls $(3) -o $(BUILD)/gls/$@.vvp -s $(2) $(wildcard $(STDCELL_VERILOG)/*.v) $(1) \
   dv/gls/$(2).sv > $(BUILD)/gls/$@-compile.log 2>&1 \
   || { echo "FAIL    $@ (does not compile, see $(BUILD)/gls/$@-compile.log)"; tail -n 25 $(BUILD)/gls/$@-compile.log; exit 1; }
 @timeout 3600 vvp -n $(BUILD)/gls/$@.vvp > $(BUILD)/gls/$@.log 2>&1; \
