@@ -177,21 +177,21 @@ and report on every test run without failing it.
   242,000 generic cells at V16 (counted with `syn/unit_gates.tcl` by hand).
 - Before layout the V16 and V8 blocks miss hold by up to 0.600 ns at SRAM macro inputs fed straight
   from flops. Layout repairs such misses, as the queue manager's runs show.
-- `make pnr` fails. No variant finished on this RTL within the 2-hour limit per variant, so none
-  has a routed netlist, DRC count or extracted timing. Every run was made with two cores while
-  several flows shared an 8-core machine, and none has been made with the default of every core.
-  The best figures, all from estimated parasitics at the slow corner: the cell buffer routed
-  without violations on its floorplan with pins beside the link RAM, and its antenna repair route
-  was stopped by the limit, at -0.150 ns after global routing (+0.268 ns after clock tree synthesis
-  with the macro clock's delay chain removed, a run that has not finished); the ingress routed
-  without violations after 1 hour 52 minutes of detailed routing (+3.29 ns); the egress (+0.38 ns),
-  the queue manager (+0.33 ns) and the two further blocks at reduced size (+0.19 ns each) were in
+- `make pnr` fails. No variant finished on this RTL within the 2-hour limit per variant, so none has
+  a routed netlist, DRC count or extracted timing. Every run was made with two or three cores while
+  several flows shared an 8-core machine, and none has been made with the default of every core. The
+  best figures, all from estimated parasitics at the slow corner: the cell buffer routed without
+  violations on its floorplan with pins beside the link RAM, and its antenna repair route was
+  stopped by the limit, at -0.150 ns after global routing (+0.268 ns after clock tree synthesis with
+  the macro clock's delay chain removed, a run that has not finished); the ingress routed without
+  violations after 1 hour 52 minutes of detailed routing (+3.29 ns); the egress (+0.38 ns), the
+  queue manager (+0.33 ns) and the two further blocks at reduced size (+0.19 ns each) were in
   detailed routing. The admission engine misses at its small layout size too, by 0.71 ns after
   global routing on its through path to `admission_ingress_charge_s1`, which only RTL can shorten.
-  The registers and the replicator were not laid out on this RTL. Global routing leaves nearly
-  every wire on Metal2 and Metal3, and pin access runs twice and takes 12 to 46 minutes a run on
-  one core, which is where most of the time goes. `make gls-layout`, `make gls-frer-layout` and
-  `make gls-tas-layout` need routed netlists and have not run.
+  The registers and the replicator were not laid out on this RTL. Global routing leaves nearly every
+  wire on Metal2 and Metal3, and pin access runs twice and takes 12 to 46 minutes a run on one core,
+  which is where most of the time goes. `make gls-layout`, `make gls-frer-layout` and `make
+  gls-tas-layout` need routed netlists and have not run.
 - The replication engine's gate-level check fails: `m_axis_tlast` of each port is X from reset until
   that port's first frame, while tvalid is low (`make gls-frer`). The AXI4-Stream receiver ignores
   tlast while tvalid is low, but the check holds every control output to being known, as for the
