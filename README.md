@@ -152,7 +152,7 @@ and counters to RAM and changed the egress read order and the scheduled-traffic 
 | Layout | no variant passes on this RTL; the last stage and slack of each run are in the Layout notes of the microarchitecture; replicator on an earlier RTL: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast) | every net routed, no DRC, no negative slack, each variant within two hours | `make pnr` |
 | Gate-level check of the synthesized small build | from X, every control output low through reset and known after it, a beat taken in the first cycle after reset, a one-cell unicast and a 150-byte multicast frame delivered with backpressure, APB reads and errors as specified | known outputs, frames delivered | `make gls` |
 | Gate-level checks of the two further blocks, synthesized at shipped size | scheduled-traffic egress passes (frames on both MACs, counters, a two-entry gate list); replication engine fails: `m_axis_tlast` is X while tvalid is low until each port's first frame, every other check passes | known outputs, frames delivered | `make gls-tas`, `make gls-frer` |
-| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 30 minutes (lint 9 s, elaboration 23 s, proofs 151 s, coverage 1,133 s, mutants 355 s) in a fresh clone, sharing the machine for its first 17 minutes with the coverage stage of an interrupted run | half an hour | `.ci/run` |
+| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 35 minutes (lint 8 s, elaboration 27 s, proofs 121 s, coverage 1,402 s, mutants 525 s) in a fresh clone, sharing the machine with two layout runs | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
 test that covers it.
@@ -321,7 +321,6 @@ and report on every test run without failing it.
   express frame for about 142 byte times (the tests saw at most 111). The specification's settle
   bound for a time step is stated for a step alone, while the tests count it from the switch when a
   list switches after a step.
-- `.ci/run` took 30 minutes on the 8-core machine, the half hour it aims at, while it shared the
-  machine for its first 17 minutes with the coverage stage of an interrupted run. It has not been
-  run on a two-core machine, which would take several times as long. The longest build is V8's
-  pushout folder (1,102 s in that run, 813 s in an earlier quiet one).
+- `.ci/run` took 35 minutes on the 8-core machine, past the half hour it aims at, while it shared
+  the machine with two layout runs. It has not been run on a two-core machine, which would take
+  several times as long.
