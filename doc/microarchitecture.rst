@@ -407,8 +407,9 @@ delay chain. Its worst path is the link output (``buffer_egress_link[11]``). Rep
 endpoints failing. Global routing ended with no overflow on 33,076 instances, detailed routing
 reached no violation after its third pass, and antenna checking found 2 violations, whose repair
 route was stopped by the 2-hour limit. With the delay chain removed, the same flow reached
-+0.268 ns of setup slack and +0.201 ns of hold slack after clock tree synthesis. That run has not
-finished.
++0.268 ns of setup slack and +0.201 ns of hold slack after clock tree synthesis and +0.205 ns and
++0.200 ns after global routing, routed without violations, and was stopped by the 2-hour limit in
+its fourth round of antenna repair (191, 12 and 4 violations after the first three).
 
 Layout of the replication engine and the scheduled-traffic egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
