@@ -182,8 +182,9 @@ and report on every test run without failing it.
   several flows shared an 8-core machine, and none has been made with the default of every core. The
   best figures, all from estimated parasitics at the slow corner: the cell buffer routed without
   violations on its floorplan with pins beside the link RAM, and its antenna repair route was
-  stopped by the limit, at -0.150 ns after global routing (+0.268 ns after clock tree synthesis with
-  the macro clock's delay chain removed, a run that has not finished); the ingress routed without
+  stopped by the limit, at -0.150 ns after global routing (with the macro clock's delay chain
+  removed, a second run routed without violations at +0.205 ns setup and +0.200 ns hold after global
+  routing and was stopped by the limit in its fourth round of antenna repair); the ingress routed without
   violations after 1 hour 52 minutes of detailed routing (+3.29 ns); the egress (+0.38 ns), the
   queue manager (+0.33 ns) and the two further blocks at reduced size (+0.19 ns each) were in
   detailed routing. The admission engine misses at its small layout size too, by 0.71 ns after
