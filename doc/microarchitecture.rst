@@ -216,9 +216,9 @@ wide fan-outs, so the buffer counts overstate what layout will keep.
 V16 has no column. Its block, on the RTL before the slot register stage, finished synthesis after
 about three hours on a loaded machine, nearly two and a half of them in ABC's mapping of the
 admission engine, with 1,218,940 cells, 83,529 flops and 75 macros (31.50 mm2). With the slot
-register stage the V8 block has 597,278 cells and 45,288 flops (25.02 mm2), and the admission
-engine alone at V16 size has 489,780 cells and 9,785 flops (``make synth
-SYNTH_VARIANTS=admission_v16``).
+register stage and before the look-ahead stage, the admission engine alone at V16 size had 489,780
+cells and 9,785 flops (``make synth SYNTH_VARIANTS=admission_v16``). The V8 block of this RTL has
+607,145 cells and 45,613 flops (25.25 mm2, ``make synth SYNTH_VARIANTS=v8``).
 
 Slot path at V8
 ~~~~~~~~~~~~~~~
@@ -254,11 +254,12 @@ describe. With it the engine alone gives +0.346 ns setup slack at the slow corne
 +4.567 ns at the fast one (``make synth SYNTH_VARIANTS=admission_v8``), timed after high-fanout
 buffering by gain.
 
-With the slot register stage the whole V8 block meets setup at both corners, +0.306 ns at the slow
-corner (from ``outcome_released`` of the admission engine's queue counters to ``write_owed_d1_q``
-of its RESERVE-write logic) and +8.635 ns at the fast one. Its hold misses are those of the table
-below. The admission engine alone at V16 size misses by 2.944 ns at the slow corner, from
-``accepted_d1_q`` of the entry pool to the ``admission_ingress_charge_s1`` output.
+The whole V8 block of this RTL, with the slot register stage and the look-ahead stage, meets setup
+at both corners (``make synth SYNTH_VARIANTS=v8``). Its slack is +0.537 ns at the slow corner (from
+``outcome_released`` of the admission engine's queue counters to ``change_q`` of its RESERVE
+write) and +9.019 ns at the fast one. Its hold misses are those of the table below. Before the
+look-ahead stage, the admission engine alone at V16 size missed by 2.944 ns at the slow corner,
+from ``accepted_d1_q`` of the entry pool to the ``admission_ingress_charge_s1`` output.
 
 The whole V8 block of the RTL before the slot register stage (``make synth SYNTH_VARIANTS=v8``)
 gives these slacks:

@@ -142,7 +142,7 @@ and counters to RAM and changed the egress read order and the scheduled-traffic 
 | Murphi models of the replication engine's sequence recovery (messages, and the decision stage cycle by cycle) | no error; 158,976 and 123,930 states, checked in 13 s and 7 s (about 150 s and 110 s at a load near 30) | no error within five minutes each | `make model` |
 | Replication engine output stall after the input tlast, output ready | every frame within the specification's bound (two cycles), and within its start bound after the decision | the specification's bounds | `make test TEST=v16_stall_bound`, `TEST=small_stall_bound` |
 | Planted RTL faults (deliberate test bugs) | 37 of 39 killed, 2 waived with reasons (M006 equivalent, M008 with its reason in the table), none survived; M048 to M052 are the latest draw | all killed, at most two waived | `make mutants` |
-| V8 synthesis at full size, single-stage slot | 597,278 cells, 45,288 flops, 75 SRAM macros, 25.02 mm2; worst setup slack +0.306 ns slow and +8.635 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
+| V8 synthesis at full size | 607,145 cells, 45,613 flops, 75 SRAM macros, 25.25 mm2; worst setup slack +0.537 ns slow (from `outcome_released` of the admission engine's queue counters to `change_q` of its RESERVE write) and +9.019 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis and timing took 18 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v8` |
 | Admission engine alone at V8 size, single-stage slot | 213,322 cells, 5,147 flops, 2.551 mm2; worst setup slack +0.346 ns slow and +4.567 ns fast, hold +0.188 and +0.023 ns | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v8` |
 | Admission engine alone at V16 size, two-stage write slot | 471,830 cells, 10,013 flops, 4.518 mm2; worst setup slack -2.252 ns slow (from the `csr_class_limit` input to the `admission_ingress_charge_s1` output) and +3.434 ns fast, hold +0.188 and +0.023 ns; -2.944 ns slow with the single-stage slot | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=admission_v16` |
 | V16 synthesis at full size, single-stage slot | 1,282,859 cells, 85,561 flops, 75 SRAM macros, 32.27 mm2; worst setup slack -3.611 ns slow and +7.449 ns fast, hold -0.600 ns slow and -0.295 ns fast before layout; synthesis took 72 minutes | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=v16` |
@@ -170,11 +170,11 @@ and report on every test run without failing it.
   input to the `admission_ingress_charge_s1` output, which the unit-alone run times against a
   quarter of the period at each end. A report by unit on that netlist, run by hand, also showed
   misses into `tail_need_q` (-0.878 ns) and the RESERVE write's shortfall register (-0.394 ns).
-  V8 was not synthesized on this RTL, and its last figure (+0.306 ns) is the single-stage slot row.
-  The replication engine met with +4.513 ns and the scheduled-traffic egress with +2.852 ns
-  (`make synth SYNTH_VARIANTS=frer`, `tas`). The V16 run took about three and a
-  half hours on a machine loaded about three times over. The admission engine is still about
-  242,000 generic cells at V16 (counted with `syn/unit_gates.tcl` by hand).
+  V8 meets with +0.537 ns at the slow corner (`make synth SYNTH_VARIANTS=v8`), from the same
+  register to the RESERVE write's `change_q`. The replication engine met with +4.513 ns and the
+  scheduled-traffic egress with +2.852 ns (`make synth SYNTH_VARIANTS=frer`, `tas`). The V16 run
+  took about three and a half hours on a machine loaded about three times over. The admission
+  engine is still about 242,000 generic cells at V16 (counted with `syn/unit_gates.tcl` by hand).
 - Before layout the V16 and V8 blocks miss hold by up to 0.600 ns at SRAM macro inputs fed straight
   from flops. Layout repairs such misses, as the queue manager's runs show.
 - `make pnr` fails. No variant finished on this RTL within the 2-hour limit per variant, so none has
