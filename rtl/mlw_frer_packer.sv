@@ -180,11 +180,20 @@ module mlw_frer_packer
   end
 
   // OUTPUT REGISTER
+  // tlast is reset with tvalid because every control output must be known after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axis_tvalid <= 1'b0;
-    end else if (advance) begin
-      m_axis_tvalid <= extra_send || (beat_move && emit);
+      m_axis_tlast  <= 1'b0;
+    end else begin
+      if (advance) begin
+        m_axis_tvalid <= extra_send || (beat_move && emit);
+      end
+      if (extra_send) begin
+        m_axis_tlast <= 1'b1;
+      end else if (beat_move && emit && advance) begin
+        m_axis_tlast <= emit_last;
+      end
     end
   end
 
@@ -192,12 +201,10 @@ module mlw_frer_packer
     if (extra_send) begin
       m_axis_tdata <= BEAT_BITS'(carry_q);
       m_axis_tkeep <= keep_mask(extra_bytes_q);
-      m_axis_tlast <= 1'b1;
       m_axis_tuser <= frame_user;
     end else if (beat_move && emit && advance) begin
       m_axis_tdata <= emit_data;
       m_axis_tkeep <= emit_keep;
-      m_axis_tlast <= emit_last;
       m_axis_tuser <= frame_user;
     end
   end
