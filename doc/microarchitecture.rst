@@ -526,10 +526,8 @@ check                     netlist           Icarus run   result
 ``make gls``              257,119 cells     34 s         pass
 ``make gls-tas``          104,677 cells,    34 s         pass
                           5 SRAM macros
-``make gls-frer``         270,282 cells,    65 s         fails: m_axis_tlast is X on every port while
-                          7 SRAM macros                  m_axis_tvalid is low, from reset until the
-                                                         port's first frame. Every frame and register
-                                                         read is as expected.
+``make gls-frer``         271,080 cells,    32 s         pass
+                          7 SRAM macros
 ``make gls-layout``       not run           none         no routed netlist of the five units
 ``make gls-frer-layout``  not run           none         no routed netlist
 ``make gls-tas-layout``   not run           none         no routed netlist
@@ -537,6 +535,5 @@ check                     netlist           Icarus run   result
 
 No routed netlist of the five units or of the two reduced blocks had been written when we ran
 these, so the layout checks have not run. We ran the tests at the reduced sizes on the synthesized
-netlists of the layout variants instead. mlw_tas at 2 classes (70,770 cells, 2 SRAM macros)
-passes, and mlw_frer at 2 ports (64,803 cells, 7 SRAM macros) fails on m_axis_tlast as at 16 ports
-and passes every other check.
+netlists of the layout variants instead. mlw_tas at 2 classes (70,770 cells, 2 SRAM macros) and
+mlw_frer at 2 ports (64,903 cells, 7 SRAM macros) pass.

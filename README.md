@@ -151,7 +151,7 @@ and counters to RAM and changed the egress read order and the scheduled-traffic 
 | Scheduled-traffic egress alone (`mlw_tas`) | 104,677 cells, 9,593 flops, 5 SRAM macros, 2.610 mm2; worst setup slack +2.852 ns slow (from `s_axis_tuser` to the 67-bit busy time) and +7.308 ns fast; hold -0.491 ns slow and -0.249 ns fast before layout, at the open-time table's macro inputs | 64 MHz at the slow corner | `make synth SYNTH_VARIANTS=tas` |
 | Layout | no variant passes on this RTL; the last stage and slack of each run are in the Layout notes of the microarchitecture; replicator on an earlier RTL: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast) | every net routed, no DRC, no negative slack, each variant within two hours | `make pnr` |
 | Gate-level check of the synthesized small build | from X, every control output low through reset and known after it, a beat taken in the first cycle after reset, a one-cell unicast and a 150-byte multicast frame delivered with backpressure, APB reads and errors as specified | known outputs, frames delivered | `make gls` |
-| Gate-level checks of the two further blocks, synthesized at shipped size | scheduled-traffic egress passes (frames on both MACs, counters, a two-entry gate list); replication engine fails: `m_axis_tlast` is X while tvalid is low until each port's first frame, every other check passes | known outputs, frames delivered | `make gls-tas`, `make gls-frer` |
+| Gate-level checks of the two further blocks, synthesized at shipped size | both pass: the scheduled-traffic egress (frames on both MACs, counters, a two-entry gate list) and the replication engine (generated, recovered and passed frames, a duplicate discarded, counters), each with every control output known after reset | known outputs, frames delivered | `make gls-tas`, `make gls-frer` |
 | `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 35 minutes (lint 8 s, elaboration 27 s, proofs 121 s, coverage 1,402 s, mutants 525 s) in a fresh clone, sharing the machine with two layout runs | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
@@ -193,11 +193,6 @@ and report on every test run without failing it.
   wire on Metal2 and Metal3, and pin access runs twice and takes 12 to 46 minutes a run on one core,
   which is where most of the time goes. `make gls-layout`, `make gls-frer-layout` and `make
   gls-tas-layout` need routed netlists and have not run.
-- The replication engine's gate-level check fails: `m_axis_tlast` of each port is X from reset until
-  that port's first frame, while tvalid is low (`make gls-frer`). The AXI4-Stream receiver ignores
-  tlast while tvalid is low, but the check holds every control output to being known, as for the
-  traffic manager. tlast is held in the packer's data register, which has no reset. Verilator,
-  which starts from random values, cannot see it.
 - At 16 ports a late refill is proven to be read in time only while the writer's forced bank holds
   it back in at most three read decisions. When every ready free cell is in one bank, the
   specification lets tvalid drop for up to 13 cycles inside a frame at 16 ports, which the MAC's
