@@ -146,9 +146,11 @@ module mlw_frer_packer
   // HANDSHAKE
   logic extra_send;
   logic beat_move;
+  logic emit_send;
 
   assign extra_send = extra_q && advance;
   assign beat_move  = !extra_q && frame_ready && beat_valid && (advance || !pop_needs_output);
+  assign emit_send  = beat_move && emit && advance;
   assign beat_pop   = beat_move;
   assign frame_done = extra_send || (beat_move && beat_last && !extra_next);
 
@@ -180,7 +182,7 @@ module mlw_frer_packer
   end
 
   // OUTPUT REGISTER
-  // tlast is reset with tvalid because every control output must be known after reset
+  // tlast is reset, unlike the data, so it is known before the first beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axis_tvalid <= 1'b0;
@@ -191,7 +193,7 @@ module mlw_frer_packer
       end
       if (extra_send) begin
         m_axis_tlast <= 1'b1;
-      end else if (beat_move && emit && advance) begin
+      end else if (emit_send) begin
         m_axis_tlast <= emit_last;
       end
     end
@@ -202,7 +204,7 @@ module mlw_frer_packer
       m_axis_tdata <= BEAT_BITS'(carry_q);
       m_axis_tkeep <= keep_mask(extra_bytes_q);
       m_axis_tuser <= frame_user;
-    end else if (beat_move && emit && advance) begin
+    end else if (emit_send) begin
       m_axis_tdata <= emit_data;
       m_axis_tkeep <= emit_keep;
       m_axis_tuser <= frame_user;
