@@ -152,7 +152,7 @@ and counters to RAM and changed the egress read order and the scheduled-traffic 
 | Layout | no variant passes on this RTL; the last stage and slack of each run are in the Layout notes of the microarchitecture; replicator on an earlier RTL: 9,748 cells, 0.147 mm2, 51% utilization, every net routed, 0 DRC, setup +8.093 and +10.160 ns, hold +0.286 and +0.194 ns (slow and fast) | every net routed, no DRC, no negative slack, each variant within two hours | `make pnr` |
 | Gate-level check of the synthesized small build | from X, every control output low through reset and known after it, a beat taken in the first cycle after reset, a one-cell unicast and a 150-byte multicast frame delivered with backpressure, APB reads and errors as specified | known outputs, frames delivered | `make gls` |
 | Gate-level checks of the two further blocks, synthesized at shipped size | both pass: the scheduled-traffic egress (frames on both MACs, counters, a two-entry gate list) and the replication engine (generated, recovered and passed frames, a duplicate discarded, counters), each with every control output known after reset | known outputs, frames delivered | `make gls-tas`, `make gls-frer` |
-| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 25 minutes (lint 6 s, elaboration 22 s, proofs 68 s, coverage 1,068 s, mutants 358 s) in a fresh clone | half an hour | `.ci/run` |
+| `.ci/run` on the 8-core machine | lint, elaboration and 12 of 12 proofs pass; 324 tests passed, 0 failed, and one known failure (`v8_reserve_cut_held_2013`); coverage and 74 of 74 cover points as above; 37 of 39 planted faults killed and 2 waived; 473 passed, 0 failed in 25 minutes (lint 6 s, elaboration 21 s, proofs 65 s, coverage 1,047 s, mutants 362 s) in a fresh clone | half an hour | `.ci/run` |
 
 The design review lists every fault found in the plan, the specification and integration, with the
 test that covers it.
